@@ -1,0 +1,10 @@
+// Build sizes for the four-port, two-stack configuration.
+package hbc_cfg_pkg;
+
+  localparam int unsigned NUM_PORTS     = 4;
+  localparam int unsigned NUM_STACKS    = 2;
+  localparam int unsigned PCS_PER_STACK = 32;
+  localparam int unsigned QUEUE_DEPTH   = 16;
+  localparam int unsigned DEV_GRAN_W    = 7;  // 128 device granules of 256 MB
+
+endpackage

@@ -1,0 +1,10 @@
+// Build sizes for the two-port, one-stack configuration.
+package hbc_cfg_pkg;
+
+  localparam int unsigned NUM_PORTS     = 2;
+  localparam int unsigned NUM_STACKS    = 1;
+  localparam int unsigned PCS_PER_STACK = 16;
+  localparam int unsigned QUEUE_DEPTH   = 8;
+  localparam int unsigned DEV_GRAN_W    = 5;  // 32 device granules of 256 MB
+
+endpackage

@@ -1,0 +1,20 @@
+rtl/cfg_large/hbc_cfg_pkg.sv
+rtl/hbc_pkg.sv
+rtl/prim/hbc_ram_1r1w.sv
+rtl/prim/hbc_rst_sync.sv
+rtl/prim/hbc_sync.sv
+rtl/prim/hbc_fifo.sv
+rtl/prim/hbc_rr_arb.sv
+rtl/prim/hbc_age_matrix.sv
+rtl/hbc_refresh.sv
+rtl/hbc_refresh_tick.sv
+rtl/hbc_pc_sched.sv
+rtl/hbc_ingress.sv
+rtl/hbc_addr_map.sv
+rtl/hbc_stack_router.sv
+rtl/hbc_data_buf.sv
+rtl/hbc_drain.sv
+rtl/hbc_regs.sv
+rtl/hbc_rebalancer.sv
+rtl/hbc_migrate.sv
+rtl/hbc_top.sv
