@@ -1,8 +1,6 @@
 // Shared widths, packed structs and helper functions of the controller.
 package hbc_pkg;
 
-  import hbc_cfg_pkg::*;
-
   // BUILD
   localparam int unsigned NUM_PORTS     = hbc_cfg_pkg::NUM_PORTS;
   localparam int unsigned NUM_STACKS    = hbc_cfg_pkg::NUM_STACKS;
@@ -26,7 +24,6 @@ package hbc_pkg;
   localparam int unsigned GRAN_LINE_W    = 22;  // 256 MB granule in lines
   localparam int unsigned HOST_GRAN_W    = AXI_ADDR_W - LINE_OFFSET_W - GRAN_LINE_W;
   localparam int unsigned HOST_GRANULES  = 1 << HOST_GRAN_W;
-  localparam int unsigned HOST_LINE_W    = AXI_ADDR_W - LINE_OFFSET_W;
   localparam int unsigned DEV_GRAN_W     = hbc_cfg_pkg::DEV_GRAN_W;
   localparam int unsigned DEV_GRANULES   = 1 << DEV_GRAN_W;
   localparam int unsigned DEV_LINE_W     = DEV_GRAN_W + GRAN_LINE_W;
@@ -38,7 +35,6 @@ package hbc_pkg;
   localparam int unsigned DEST_W   = $clog2(NUM_DEST);
   localparam int unsigned MIG_DEST = NUM_PORTS;
   localparam int unsigned NUM_CH   = 2 * NUM_PORTS + 2;  // read and write per port, then migration
-  localparam int unsigned CH_W     = $clog2(NUM_CH);
   localparam int unsigned MIG_RD_CH = 2 * NUM_PORTS;
   localparam int unsigned MIG_WR_CH = 2 * NUM_PORTS + 1;
   localparam int unsigned QTAG_W   = DEST_W + TAG_W;

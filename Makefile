@@ -1,0 +1,51 @@
+BUILDS      := large small
+BUILD_DIR   := build
+VERILATOR   ?= verilator
+SLANG       ?= slang
+YOSYS       ?= yosys
+JOBS        ?= 4
+export TMPDIR := /tmp
+
+.PHONY: all lint lint-verilator lint-slang test elab synth-pc synth model clean
+
+all: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for build in $(BUILDS); do \
+	  echo "verilator lint: $$build"; \
+	  $(VERILATOR) --lint-only -Wall --top-module hbc_top rtl/hbc_lint.vlt -f rtl/hbc_$$build.f || exit 1; \
+	done
+
+lint-slang:
+	@for build in $(BUILDS); do \
+	  echo "slang lint: $$build"; \
+	  $(SLANG) --quiet --error-limit=50 --top hbc_top -f rtl/hbc_$$build.f || exit 1; \
+	done
+
+# TESTS
+test:
+	bash dv/run_all.sh
+
+# ELABORATION CHECKS
+elab:
+	@for build in $(BUILDS); do \
+	  echo "yosys elab: $$build"; \
+	  bash syn/elab.sh $$build $(BUILD_DIR)/elab_$$build || exit 1; \
+	done
+
+# SYNTHESIS
+synth-pc:
+	bash syn/synth_pc.sh $(BUILD_DIR)/synth_pc
+
+synth:
+	bash syn/synth_top.sh $(BUILD_DIR)/synth_top
+
+# PROTOCOL MODELS
+model:
+	bash model/run.sh $(BUILD_DIR)/model
+
+clean:
+	rm -rf $(BUILD_DIR)

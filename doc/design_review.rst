@@ -1,0 +1,82 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan.
+They worked concrete cases through it and reported the faults below, each with its failing case. The
+plan was fixed as stated before the RTL was written. The last column names the test or run that
+covers the finding. Test names are those printed by ``make test`` unless a make target is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - A host write reads the table in stage 3 with its offset at the pointer, takes the old entry, is held in stage 4 and leaves after the copy and release with the old location. Later reads go to the new copy and the write is lost. With no hold, the same happens if the release falls in the cycle the write is in stage 3.
+     - high
+     - Both table entries travel to stage 4, where the hold check and the old or new choice are made in one cycle against that cycle's migration state. Location is computed in stage 5.
+     - TBD
+   * - 2
+     - With several buckets moving, the pointer counted offsets while the window held single lines. A line copied and slid out of the window went unheld while the pointer had not advanced, so a host write went to the old location after its copy.
+     - high
+     - Bucket-major walk with a done mask. Lines of the current bucket retire in order, the hold covers the pointer up to the highest offset started, and only the pointer passing a line releases it.
+     - TBD
+   * - 3
+     - A legal narrow INCR read (ARLEN 255, ARSIZE 2 bytes, inside 4 KB) needed 256 tracker entries against 128, so AR never fired and the port hung.
+     - high
+     - One tracker entry per line touched, at most 64 for a legal burst. Narrow beats in one line are served from its slot, and narrow write beats are merged per line.
+     - TBD
+   * - 4
+     - Bank 0 gets a row-hit stream while banks 1 to 15 are pulled in to the limit. The forced REFab for bank 0 pushes banks 1 to 15 past the pull-in limit at every tick.
+     - medium
+     - REFpb pulls a bank in only to one short of the limit, and a second REFab never precedes another tick.
+     - TBD
+   * - 5
+     - A line that passes the isolation check but falls outside every enabled region was dropped in the map with no completion. Its B and every later B stalled, and its tracker entry never landed.
+     - high
+     - The map returns an error completion to the ingress. A write line counts as admitted with DECERR, and a read line lands with DECERR and zero data.
+     - TBD
+   * - 6
+     - Staging-table writes during a migration, two staging entries on one slot, or a moving bucket sent to a slot that another bucket is still leaving, each overwrote lines not yet copied.
+     - high
+     - Staging writes are refused while a migration runs. A start is refused, with an error status, if entries share a slot or a target slot is in use in the current table.
+     - TBD
+   * - 7
+     - Stage 1 eligibility is a cycle old. A WR issues at t and a PRE to the same bank at t+1 inside tWR, a REFpb is followed by an ACT inside tRFCpb, and an entry issues twice.
+     - high
+     - Stage 2 masks banks commanded in the previous cycle or on the other bus in this cycle, and entries issued in the previous cycle. Per-bank down-counters include tWR and tRTP.
+     - TBD
+   * - 8
+     - A read to line X is enqueued in the cycle an older write to X issues and frees its slot. The read records a wait on the freed slot, a later write to X reuses the slot and waits for the read, and the two wait for each other forever.
+     - high
+     - The enqueue compare masks entries issuing in that cycle. A new entry's row-hit bit uses the bank state after this cycle's row command.
+     - TBD
+   * - 9
+     - One map pipeline per port carries one line per cycle, but the bandwidth target needs 0.9 reads and 0.45 writes per cycle, so reads top out at 0.67.
+     - high
+     - A read and a write map pipeline per port, each with its own table read port, and one more for migration.
+     - TBD
+   * - 10
+     - In-order return FIFO drains from 16 lanes into 4 ports cap each port near 0.88 lines per cycle through head-of-line blocking.
+     - high
+     - A tag queue per destination in each lane's return FIFO, a round-robin grant per destination, and one accepted grant per lane per cycle.
+     - TBD
+   * - 11
+     - A scheduler with per-bank open-row registers and per-entry age counters comes to about 7,000 cells against 6,000.
+     - high
+     - An open bit per bank, a new entry's row hit inferred from queued hit entries, and one age counter for the oldest entry.
+     - TBD
+   * - 12
+     - Stage 2 held the lane's cross-PC round-robin and its grant fan-out, about 2.75 ns against 2.5 ns.
+     - high
+     - The lane arbitrates on registered stage-1 candidate flags and returns a registered grant that stage 2 only ANDs in.
+     - TBD
+   * - 13
+     - Under uniformly random reads the share that finds its bank refreshing equals the refresh duty (about 8% at the hot rate with HBM3-class tRFCpb), so at light load p99 rises by about 20% to 30%.
+     - high
+     - No scheduling order removes it. Refresh goes to idle banks, ready reads return oldest first, and the target is measured on the bandwidth workload it is paired with. The light-load figure is reported beside it, and a miss is listed as a known issue.
+     - TBD

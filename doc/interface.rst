@@ -1,0 +1,560 @@
+Interface specification
+=======================
+
+Harborage-HBMC connects up to four AXI4 host ports to the decoded command interface of HBM3-class
+pseudo-channels (PCs). This note gives everything that can be seen at the ports and registers, and
+the outcome wherever two requests can meet on one address or resource. The transaction-level model
+and the HBM command model of the testbench are written from it.
+
+Everything runs on ``clk`` (400 MHz, 2.5 ns). A cycle number below names the rising edge at which a
+signal is sampled.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - host ports
+     - stacks
+     - PCs per stack
+     - PC queue depth
+     - device size
+   * - large
+     - 4
+     - 2
+     - 32
+     - 16
+     - 32 GB (128 device granules)
+   * - small
+     - 2
+     - 1
+     - 16
+     - 8
+     - 8 GB (32 device granules)
+
+Every PC has 16 banks in 4 bank groups (bank group = bank[3:2]), 32K rows and 16 lines of 64 bytes per
+row, so a PC holds 512 MB.
+
+Clock and reset
+---------------
+
+``rst_n`` is asynchronous and active low. It is synchronized inside the block, so the block leaves
+reset two cycles after ``rst_n`` rises. A reset in mid-operation returns every unit to its reset
+state. Outstanding AXI transactions are dropped without a response, every table and register returns
+to its reset value, and no migration hold is left. The testbench resets its host agents and its HBM
+models with the block (banks closed, timing history and refresh credits cleared). DRAM contents
+after a reset are undefined, so the reference model forgets every line.
+
+``hbm_phy_ready`` is synchronous to ``clk``. No command is issued to a stack while its input is low.
+
+Host ports
+----------
+
+Each port is an AXI4 slave with 34-bit addresses, 512-bit data and an ID width of ``AXI_ID_W``
+(parameter, default 8). Signals are arrays indexed by port (``s_axi_awvalid[p]``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - channel
+     - signals
+   * - AW
+     - s_axi_awvalid, s_axi_awready, s_axi_awid, s_axi_awaddr[33:0], s_axi_awlen[7:0], s_axi_awsize[2:0], s_axi_awburst[1:0], s_axi_awlock, s_axi_awcache[3:0], s_axi_awprot[2:0]
+   * - W
+     - s_axi_wvalid, s_axi_wready, s_axi_wdata[511:0], s_axi_wstrb[63:0], s_axi_wlast
+   * - B
+     - s_axi_bvalid, s_axi_bready, s_axi_bid, s_axi_bresp[1:0]
+   * - AR
+     - s_axi_arvalid, s_axi_arready, s_axi_arid, s_axi_araddr[33:0], s_axi_arlen[7:0], s_axi_arsize[2:0], s_axi_arburst[1:0], s_axi_arlock, s_axi_arcache[3:0], s_axi_arprot[2:0]
+   * - R
+     - s_axi_rvalid, s_axi_rready, s_axi_rid, s_axi_rdata[511:0], s_axi_rresp[1:0], s_axi_rlast
+
+AxCACHE and AxPROT are accepted and ignored. An exclusive access (AxLOCK = 1) is carried out as a
+normal access and answered OKAY, which tells the master that exclusive access is not supported.
+
+Bursts
+~~~~~~
+
+INCR, FIXED and WRAP bursts of every size from 1 to 64 bytes are supported. Beat addresses follow the
+AXI4 rules. A narrow beat's bytes sit on the byte lanes of its address within the 64-byte line.
+Every beat that falls in one line is served by one line access, so a burst touches at most 64 lines.
+
+* A narrow read beat carries the whole 64-byte line on all 64 byte lanes.
+* Write beats that fall in one line are merged, and the later beat wins on a byte that two beats
+  write. Only bytes with their strobe set are written. FIXED write bursts therefore behave as their
+  beats written in order.
+* W beats may arrive before their AW. The port accepts at least four such beats.
+
+The following bursts break the AXI4 rules and are answered SLVERR on every read beat (with zero data)
+or on B (with the write data consumed and dropped). No line is read or written.
+
+* A burst that crosses a 4 KB boundary.
+* AxBURST = 3.
+* A WRAP burst whose length is not 2, 4, 8 or 16, or whose address is not aligned to its size.
+* AxSIZE larger than 64 bytes (never true of a 512-bit port, listed for completeness).
+
+Address decode and isolation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host address space of each port is split into 64 granules of 256 MB (addr[33:28]). Each port has
+an extent table with one entry per host granule, holding a valid bit and a device granule. A global
+owner table gives the owning port of every device granule. A burst is legal only if its extent entry
+is valid, the owner entry of its device granule is valid, and that owner is this port. The check is
+made once per burst, at its address handshake.
+
+* An illegal read burst returns DECERR with zero data on every beat.
+* An illegal write burst has its W beats consumed and dropped and returns DECERR. Nothing is written.
+* Each illegal burst sets ERR_STATUS bit 0, counts in CNT_ISO_ERR and is logged as the first error if
+  none is held.
+
+A legal line has the device line address {device granule, addr[27:6]}. The line must also fall in an
+enabled region (see Address mapping). A line outside every enabled region is not read or written.
+Its read beats return DECERR with zero data, and a write burst with such a line returns DECERR while
+its other lines are written. Each such line counts in CNT_REGION_ERR and sets ERR_STATUS bit 1.
+
+Responses and order
+~~~~~~~~~~~~~~~~~~~
+
+* B responses are returned in AW order, across all IDs. A write burst's B is sent once every line of
+  the burst has been admitted to its PC queue or has been rejected.
+* R bursts of one ID are returned in AR order. Beats of one burst are returned in order. Bursts of
+  different IDs may interleave at beat granularity.
+* Each port keeps up to 128 lines of read data outstanding. AR is held until every line of the burst
+  has a tracker entry. R backpressure never stalls the memory side.
+
+Register port
+-------------
+
+The register port is a 32-bit APB slave (``apb_psel``, ``apb_penable``, ``apb_pwrite``,
+``apb_paddr[15:0]``, ``apb_pwdata``, ``apb_prdata``, ``apb_pready``, ``apb_pslverr``). PREADY is
+always high, so every access completes in its access phase. A write takes effect at the edge that
+ends its access phase. An access to an unmapped address, a write to a read-only register and a
+refused write complete with PSLVERR, and a refused write changes nothing. Unmapped reads return 0.
+Byte strobes are not supported; every write is a full word.
+
+Register map
+~~~~~~~~~~~~
+
+Offsets are bytes. Reset values are in parentheses. ``p`` is a port, ``s`` a stack, ``r`` a region,
+``g`` a host granule, ``d`` a device granule and ``i`` a table entry. Registers of ports, stacks and
+device granules that the build lacks are unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 8 56
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x48424331
+   * - 0x004
+     - BUILD
+     - RO
+     - [3:0] ports, [7:4] stacks, [15:8] PCs per stack, [23:16] PC queue depth
+   * - 0x010
+     - CTRL
+     - RW
+     - [0] refresh enable (1), [1] rebalancer automatic mode (0)
+   * - 0x100 to 0x140
+     - TIM_RCD, TIM_RP, TIM_RAS, TIM_RC, TIM_RRD_S, TIM_RRD_L, TIM_FAW, TIM_CCD_S, TIM_CCD_L, TIM_WTR_S, TIM_WTR_L, TIM_RTW, TIM_WR, TIM_RTP, TIM_RFCPB, TIM_RFCAB, TIM_RREFD
+     - RW, locked
+     - one register per 4 bytes in this order, value in [7:0] ([9:0] for TIM_RFCPB and TIM_RFCAB), reset values in the DRAM timing table
+   * - 0x180
+     - REF_TREFI
+     - RW, locked
+     - [15:0] tick period in cycles (1560)
+   * - 0x184
+     - REF_LIMITS
+     - RW, locked
+     - [3:0] postponement limit (8), [11:8] pull-in limit (8)
+   * - 0x188
+     - SCHED_CTRL
+     - RW, locked
+     - [4:0] write high watermark (8 large, 4 small), [12:8] write low watermark (2 large, 1 small), [25:16] age cap in cycles (256)
+   * - 0x200
+     - THERM_CTRL
+     - RW
+     - [7:0] hot threshold (192), [15:8] hysteresis (16)
+   * - 0x204
+     - REBAL_CTRL
+     - RW
+     - [6:0] step in table entries (4), [14:8] floor share in entries (16)
+   * - 0x208
+     - REBAL_INTERVAL
+     - RW
+     - [23:0] cycles between region visits (4096)
+   * - 0x20C
+     - MIG_RATE
+     - RW
+     - [9:0] rate in 1/256 line per cycle (25), [19:16] burst in lines (4)
+   * - 0x210
+     - THERM_STATUS
+     - RO
+     - [1:0] hot flag per stack, [15:8] stack 0 code, [23:16] stack 1 code (synchronized)
+   * - 0x300
+     - MIG_CTRL
+     - WO
+     - [0] write 1 to start a migration of MIG_REGION. Refused while a migration runs or in automatic mode. Reads 0
+   * - 0x304
+     - MIG_STATUS
+     - RO
+     - [0] busy, [2:1] result of the last start check (0 accepted, 1 two staging entries share a slot, 2 a target slot is in use in the current table), [13:8] current bucket
+   * - 0x308
+     - MIG_PTR
+     - RO
+     - pointer (lowest unfinished bucket offset of the current bucket)
+   * - 0x30C
+     - MIG_REGION
+     - RW
+     - [2:0] region of the staging table (0). Refused while a migration runs or in automatic mode
+   * - 0x400
+     - ERR_STATUS
+     - W1C
+     - [0] isolation error, [1] line outside every region, [2] protocol error, [8] more than one error since the register was last zero
+   * - 0x404
+     - ERR_INFO
+     - RO
+     - first error: [1:0] port, [4] write, [9:8] kind (1 isolation, 2 region, 3 protocol)
+   * - 0x408
+     - ERR_ADDR_LO
+     - RO
+     - first error's AxADDR[31:0]
+   * - 0x40C
+     - ERR_ADDR_HI
+     - RO
+     - first error's AxADDR[33:32] in [1:0]
+   * - 0x410
+     - INT_ENABLE
+     - RW
+     - [3:0] (0)
+   * - 0x414
+     - INT_STATUS
+     - W1C
+     - [0] error, [1] migration done, [2] migration start refused, [3] rebalancer found no free slot
+   * - 0x500 + 8p
+     - CNT_RD_LINES[p]
+     - RO
+     - read lines sent to the address map by port p
+   * - 0x504 + 8p
+     - CNT_WR_LINES[p]
+     - RO
+     - write lines sent to the address map by port p
+   * - 0x520
+     - CNT_ISO_ERR
+     - RO
+     - bursts failing the isolation check, all ports
+   * - 0x524
+     - CNT_REGION_ERR
+     - RO
+     - lines outside every enabled region, all ports
+   * - 0x528 + 8s
+     - CNT_REFPB[s]
+     - RO
+     - REFpb commands issued on stack s
+   * - 0x52C + 8s
+     - CNT_REFAB[s]
+     - RO
+     - forced REFab commands issued on stack s
+   * - 0x538
+     - CNT_MIG_LINES
+     - RO
+     - lines migrated
+   * - 0x1000 + 0x20r
+     - REGION_BASE[r]
+     - RW
+     - device line address of the region's first line (0)
+   * - 0x1004 + 0x20r
+     - REGION_CFG[r]
+     - RW
+     - [0] enable (0), [12:8] size as log2 of lines (10)
+   * - 0x1008 + 0x20r + 8s
+     - REGION_STACK_BASE[r][s]
+     - RW
+     - stack line address of the region's slot 0 on stack s (0)
+   * - 0x100C + 0x20r + 8s
+     - REGION_SHARE[r][s]
+     - RW
+     - [6:0] slot budget on stack s (0), [14:8] home share in entries (0)
+   * - 0x2000 + 0x100p + 4g
+     - EXTENT[p][g]
+     - RW
+     - [DEV_GRAN_W-1:0] device granule, [31] valid (0)
+   * - 0x3000 + 4d
+     - OWNER[d]
+     - RW
+     - [1:0] owning port, [31] valid (0)
+   * - 0x4000 + 0x100r + 4i
+     - TABLE[r][i]
+     - RW
+     - [5:0] slot, [8] stack (0)
+   * - 0x4800 + 4i
+     - STAGING[i]
+     - RW
+     - [5:0] slot, [8] stack (0)
+
+Counters are 32 bits wide and wrap. The C header ``sw/include/hbc_regs.h`` gives every offset, field
+and reset value.
+
+Refused writes
+~~~~~~~~~~~~~~
+
+* Locked registers (0x100 to 0x188) are refused while any ``hbm_phy_ready`` input is high, so DRAM
+  timing never changes under traffic.
+* REGION_BASE, REGION_STACK_BASE and REGION_SHARE of an enabled region are refused. REGION_CFG of an
+  enabled region is refused unless the write only clears enable. REGION_CFG of MIG_REGION is refused
+  while a migration runs. A write that enables a region is refused if the size is below 10 or above
+  the device line address width, or if REGION_BASE is not aligned to the size.
+* TABLE writes are refused while the region is enabled, if the stack does not exist, or if the slot
+  is not below the region's slot budget on that stack.
+* STAGING writes are refused while a migration runs, in automatic mode, if the stack does not exist,
+  or if the slot is not below MIG_REGION's budget on that stack.
+* MIG_CTRL and MIG_REGION writes are refused while a migration runs or in automatic mode.
+
+Error log and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The first error after ERR_STATUS was last zero is held in ERR_INFO and ERR_ADDR (the burst's AxADDR).
+If two ports report in one cycle, the lower port is the first. Later errors set their ERR_STATUS bit
+and bit 8. INT_STATUS bit 0 is set by every error, bit 1 when a migration completes, bit 2 when a
+start is refused, and bit 3 when the rebalancer leaves a region for lack of a free slot. ``irq`` is
+high while any bit of INT_STATUS and INT_ENABLE is set in both. It is registered.
+
+Address mapping
+---------------
+
+The device address space is covered by up to 8 regions. Region r has a size of 2^size lines
+(10 <= size <= 29 in the large build, 27 in the small) and a base aligned to that size. A line is in
+region r if the region is enabled and the line's upper bits equal the base. The lowest-indexed
+matching region wins.
+
+Within the region the line offset L splits into a bucket offset o = L >> 6 and a bucket
+b = L[5:0] XOR fold(o), where fold XORs o in 6-bit pieces (bit i of o goes to bit i mod 6). Each
+region has a 64-entry table whose entry b names a stack and a slot. The line's stack line address is
+
+    REGION_STACK_BASE[r][stack] + slot x 2^(size-6) + o
+
+taken modulo the stack size. From the stack line address A, with PC_W = 5 in the large build and 4 in
+the small, col = A[3:0], row = A[PC_W+22:PC_W+8], PC = A[PC_W+3:4] XOR foldpc(row) and
+bank = A[PC_W+7:PC_W+4] XOR foldbank(row). foldpc(row) sends bit i of the row to bit i mod PC_W.
+foldbank(row) sends bit (i + 7) mod 15 of the row to bit i mod 4. Both steps are bijections, so no two
+lines share a location. The global PC index at the ports is stack x PCS_PER_STACK + PC.
+
+Software must write a region's tables, stack bases and shares while the region is disabled, then
+enable it. The slot budget is the capacity reserved for the region on a stack, and slots of
+different regions must not overlap. The block does not check overlap.
+
+Migration
+---------
+
+A migration moves one region's buckets from the current table to the staging table while hosts keep
+using the region. Software writes MIG_REGION, then the 64 STAGING entries, then MIG_CTRL. In automatic
+mode the rebalancer does the same on its own. The start is refused, with MIG_STATUS[2:1] set and
+INT_STATUS bit 2, if two staging entries share a slot on one stack, or if a bucket that moves targets
+a slot that any entry of the current table uses. A swap of two buckets therefore takes two migrations
+through a free slot.
+
+The engine copies the moving buckets one at a time, lowest index first, and each bucket line by line
+from offset 0 upwards, at a rate set by MIG_RATE. It holds host requests to the lines being copied.
+When the last bucket is done, the staging table becomes the region's current table in one cycle, the
+staging table keeps the same contents, MIG_STATUS busy clears and INT_STATUS bit 1 is set. The move is
+invisible to hosts. No write is lost or duplicated, and a read returns what it would have returned
+without the migration. CNT_MIG_LINES counts lines copied.
+
+In automatic mode, while one stack is hot and another is not, the rebalancer visits the enabled
+regions in turn, once every REBAL_INTERVAL cycles. For each it moves up to REBAL_CTRL.step entries
+from the hot stack to the coolest stack, lowest-indexed entries first, each to the lowest slot of the
+target's budget that the region does not use, and never takes the hot stack below the floor share.
+When no stack is hot it moves entries back toward each region's home shares in the same way. A region
+whose target has no free slot is left as it is and reported in INT_STATUS bit 3.
+
+Temperature
+~~~~~~~~~~~
+
+``hbm_temp[s]`` is an 8-bit code per stack and may change at any time. It passes a two-flop
+synchronizer. The stack's hot flag sets when the synchronized code is above THERM_CTRL's threshold and
+clears when it is below the threshold minus the hysteresis (taken as 0 if negative). A change at the
+input reaches the hot flag three cycles later. The hot flag halves the stack's refresh tick period.
+
+HBM command interface
+---------------------
+
+Every PC has a row command bus, a column command bus and a data path. Signals are arrays indexed by
+the global PC index. Commands are registered outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - hbm_row_valid, hbm_row_cmd[2:0], hbm_row_bank[3:0], hbm_row_addr[14:0]
+     - out
+     - row command: 1 ACT (bank, row), 2 PRE (bank), 3 PREA, 4 REFpb (bank), 5 REFab
+   * - hbm_col_valid, hbm_col_write, hbm_col_bank[3:0], hbm_col_addr[3:0]
+     - out
+     - column command: RD (write = 0) or WR (write = 1) of one 64-byte line at a column of the open row
+   * - hbm_wdata_valid, hbm_wdata[255:0], hbm_wdata_strb[31:0]
+     - out
+     - write data, beat 0 at WR + WL and beat 1 at WR + WL + 1. Strobe bit i set writes byte i of the beat
+   * - hbm_rdata_valid, hbm_rdata[255:0]
+     - in
+     - read data, beat 0 at RD + RL and beat 1 at RD + RL + 1
+   * - hbm_phy_ready[s]
+     - in
+     - the stack's PHY is ready for commands
+   * - hbm_temp[s][7:0]
+     - in
+     - temperature code of the stack
+
+Beat 0 carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63. ``hbm_wdata_valid`` is high in
+exactly the two beat cycles of each WR.
+
+DRAM timing
+~~~~~~~~~~~
+
+The test values are HBM3-class figures rounded up to whole cycles of our 2.5 ns clock. They follow the
+magnitudes of the AC timing tables of JEDEC JESD238A, High Bandwidth Memory DRAM (HBM3). The standard
+itself was not available here, so the values were not checked against it line by line and must be
+replaced by the device's figures in a product. RL and WL are parameters of the build
+(READ_LATENCY, WRITE_LATENCY) and the rest are registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - cycles
+     - rule, per PC
+   * - tRCD
+     - 6
+     - RD or WR to bank b at least tRCD after ACT to b
+   * - tRP
+     - 6
+     - ACT or REFpb to b at least tRP after the PRE or PREA that closed b. REFab at least tRP after the last PRE or PREA
+   * - tRAS
+     - 14
+     - PRE of b (or PREA while b is open) at least tRAS after ACT to b
+   * - tRC
+     - 20
+     - ACT to b at least tRC after the previous ACT to b
+   * - tRRD_S
+     - 2
+     - ACT at least tRRD_S after an ACT to another bank group
+   * - tRRD_L
+     - 3
+     - ACT at least tRRD_L after an ACT to another bank of the same bank group
+   * - tFAW
+     - 8
+     - an ACT at t needs the fourth ACT before it at or before t - tFAW
+   * - tCCD_S
+     - 2
+     - RD or WR at least tCCD_S after a RD or WR to another bank group
+   * - tCCD_L
+     - 3
+     - RD or WR at least tCCD_L after a RD or WR to the same bank group
+   * - tWTR_S
+     - 2
+     - RD at least WL + 2 + tWTR_S after a WR to another bank group
+   * - tWTR_L
+     - 4
+     - RD at least WL + 2 + tWTR_L after a WR to the same bank group
+   * - tRTW
+     - 6
+     - WR at least tRTW after a RD
+   * - tWR
+     - 7
+     - PRE of b (or PREA while b is open) at least WL + 2 + tWR after a WR to b
+   * - tRTP
+     - 3
+     - PRE of b (or PREA while b is open) at least tRTP after a RD to b
+   * - tRFCpb
+     - 64
+     - ACT or REFpb to b at least tRFCpb after REFpb to b. REFab at least tRFCpb after any REFpb
+   * - tRFCab
+     - 140
+     - no command on either bus within tRFCab after REFab
+   * - tRREFD
+     - 4
+     - REFpb at least tRREFD after any REFpb
+   * - RL
+     - 12
+     - read latency at this interface
+   * - WL
+     - 4
+     - write latency at this interface
+   * - tREFI
+     - 1560
+     - refresh tick period (3.9 us), 780 while the stack is hot
+
+Bank states are checked as well. ACT goes only to a closed bank and PRE only to an open one. PREA is
+legal with any banks open. RD and WR go only to an open bank and address its open row. REFpb goes
+only to a closed bank and REFab only when every bank is closed. Each bus carries at most one command
+per cycle.
+
+Refresh
+~~~~~~~
+
+Each stack has a tick counter. It is held at 0 while CTRL bit 0 is clear or the stack's
+``hbm_phy_ready`` is low. Otherwise it counts one per cycle, and in the cycle it reaches period - 1
+a tick fires and the counter returns to 0 (it also returns to 0 if it already exceeds period - 1 when
+the period halves). The period is REF_TREFI, or REF_TREFI / 2 (rounded down) while the stack is hot.
+
+Every bank has an owed count, 0 at reset. A tick adds one to every bank of every PC of its stack,
+from the next cycle on. REFpb to a bank subtracts one from it, and REFab subtracts one from every bank
+of the PC. The HBM command model checks, for every bank at every cycle, that the owed count never
+exceeds the postponement limit and that its negative never exceeds the pull-in limit. Its tick may be
+up to two cycles away from the block's, so the model applies the bounds with that tolerance.
+
+The block refreshes idle banks (no queued request) with REFpb, round-robin, and pulls a bank in only
+while its owed count is above one more than minus the pull-in limit. A busy bank is postponed. When
+any bank's owed count reaches the postponement limit, the PC stops issuing new ACT, RD and WR,
+precharges every bank and issues one REFab, and it never issues a second REFab before another tick.
+CNT_REFPB and CNT_REFAB count these commands.
+
+Scheduling parameters
+~~~~~~~~~~~~~~~~~~~~~
+
+The PC scheduler stays in read mode until the queued write count reaches the high watermark, a write
+passes the age cap, no read is eligible, or the lane's write pool holds 12 or more of its 16 lines.
+It returns to reads at the low watermark or when a read passes the age cap. The oldest entry of a
+queue is issued ahead of row hits once it has waited the age cap.
+
+Where requests meet
+-------------------
+
+Same host, same line
+  Writes take effect in AW order. A read whose AR handshake comes after the B of a write sees that
+  write. A read and a write that are in flight together may see either order. The read returns the
+  line as it stood after some prefix of that line's writes in AW order, containing at least every
+  write whose B came before the read's AR and at most the writes whose AW came before the read's
+  beat. The same holds per line within a burst.
+
+Different hosts
+  They never meet on one line, because the owner table gives every device granule one port.
+
+Host access against a line being migrated
+  Invisible. A read returns the same data as without the migration, and a write is kept exactly once.
+  The host access may be held for some cycles while its line is copied.
+
+Two requesters on one PC queue, lane or reorder slot
+  Order between different requesters, and between a port's read and write channels, is free. Inside
+  a PC queue, same-line order is kept (read after write, write after read, write after write) and
+  everything else is free. A lane's data slots and a port's reorder slots are reserved per request, so
+  they never change data or responses, only timing.
+
+Table and register writes during traffic
+  An extent, owner or region-enable write takes effect for bursts whose address handshake comes after
+  the write's access phase, and a burst accepted in that same cycle may see either value. Lines
+  already past the region match complete normally when their region is disabled. Tables and region
+  geometry of an enabled region cannot be written, and locked registers cannot be written while a
+  PHY is ready, so neither can change under traffic.
+
+Reset in mid-operation
+  See Clock and reset. The testbench checks that every response after reset matches the model with
+  memory forgotten, that the HBM models see only legal commands across it, and that no hold or
+  migration survives it.

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# Runs every bench, collects PASS and FAIL lines and prints one closing count.
+set -uo pipefail
+cd "$(dirname "$0")/.."
+
+log_dir=build/test_logs
+mkdir -p "$log_dir"
+known_file=dv/known_failures.txt
+
+# BENCHES
+# Each entry is a name and the command that runs it from the repository root.
+benches=(
+  "hbm_model:make -s -C dv/common selftest"
+  "regs:make -s -C dv/regs run"
+  "sched_large:make -s -C dv/sched run BUILD=large"
+  "sched_small:make -s -C dv/sched run BUILD=small"
+  "mig:make -s -C dv/mig run"
+  "top_large:make -s -C dv/top run BUILD=large"
+  "top_small:make -s -C dv/top run BUILD=small"
+)
+
+is_known() {
+  [ -f "$known_file" ] && grep -qE "^$1([[:space:]]|$)" "$known_file"
+}
+
+passed=0
+failed=0
+known=0
+
+for entry in "${benches[@]}"; do
+  name="${entry%%:*}"
+  command="${entry#*:}"
+  log="$log_dir/$name.log"
+  echo "=== $name: $command"
+  bash -c "$command" >"$log" 2>&1
+  rc=$?
+
+  bench_pass=$(grep -cE '^PASS ' "$log" || true)
+  bench_fail=0
+  while read -r _ test_name _; do
+    if is_known "$test_name"; then
+      echo "  known issue: $test_name"
+      known=$((known + 1))
+    else
+      echo "  FAIL $test_name"
+      bench_fail=$((bench_fail + 1))
+    fi
+  done < <(grep -E '^FAIL ' "$log")
+
+  # A bench that ran nothing or stopped without its closing count is a failure.
+  if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$log"; then
+    echo "  FAIL $name: no closing count (exit $rc), see $log"
+    tail -n 20 "$log" | sed 's/^/    /'
+    bench_fail=$((bench_fail + 1))
+  elif [ "$rc" -ne 0 ] && [ "$(grep -cE '^FAIL ' "$log")" -eq 0 ]; then
+    echo "  FAIL $name: exit $rc with no failing test named, see $log"
+    bench_fail=$((bench_fail + 1))
+  fi
+
+  echo "  $bench_pass passed, $bench_fail failed"
+  passed=$((passed + bench_pass))
+  failed=$((failed + bench_fail))
+done
+
+echo "known issues run: $known"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
