@@ -17,3 +17,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/hbc_rebalancer.sv" -match "*cfg_rebal*"
 // The migration pipeline only carries lines of the region being migrated, which is never disabled
 // while a migration runs, so its error completion has no consumer.
 lint_off -rule UNUSEDSIGNAL -file "*/hbc_top.sv" -match "*map_err_*"
+
+// Reserved bits of the APB write data carry no field.
+lint_off -rule UNUSEDSIGNAL -file "*/hbc_regs.sv" -match "*apb_pwdata*"
