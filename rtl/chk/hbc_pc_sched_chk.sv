@@ -1,0 +1,225 @@
+// Bound assertions for the pseudo-channel scheduler.
+module hbc_pc_sched_chk
+  import hbc_pkg::*;
+#(
+    localparam int unsigned DEPTH = QUEUE_DEPTH,
+    localparam int unsigned IDX_W = QIDX_W,
+    localparam int unsigned CNT_W = $clog2(QUEUE_DEPTH + 1) + 1
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                phy_ready,
+    input logic                                enq_valid,
+    input logic                                credit,
+    input logic                                rd_grant,
+    input logic                                wr_grant,
+    input hbc_row_cmd_t                        row_cmd,
+    input hbc_col_cmd_t                        col_cmd,
+    input logic                                evt_refpb,
+    input logic                                evt_refab,
+    input hbc_pc_req_t  [DEPTH-1:0]            entry_q,
+    input logic         [DEPTH-1:0]            entry_valid_q,
+    input logic         [DEPTH-1:0]            entry_hit_q,
+    input logic         [DEPTH-1:0]            entry_wait_q,
+    input logic         [DEPTH-1:0][IDX_W-1:0] entry_wait_idx_q,
+    input logic         [DEPTH-1:0]            alloc_onehot,
+    input logic                                enq_fire,
+    input logic         [DEPTH-1:0]            col_issue,
+    input logic         [DEPTH-1:0]            pick,
+    input logic         [DEPTH-1:0]            pick_req,
+    input logic                                ref_block,
+    input logic         [DEPTH-1:0][DEPTH-1:0] age_older
+);
+
+  // REFERENCE STATE
+  // Bank state and row are rebuilt from the command outputs alone.
+  logic         [NUM_BANKS-1:0]            ref_open_q;
+  logic         [NUM_BANKS-1:0][ROW_W-1:0] ref_row_q;
+  logic         [    CNT_W-1:0]            held_q;  // entries the router has not had back
+  logic         [    DEPTH-1:0]            issued_q;  // slot issued since its enqueue
+  logic                                    phy_ready_q;
+  logic                                    rd_grant_q;
+  logic                                    wr_grant_q;
+  hbc_col_cmd_t                            issued_col;
+  hbc_col_cmd_t                            issued_col_q;
+
+  always_comb begin
+    issued_col = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (col_issue[i]) begin
+        issued_col.valid    = 1'b1;
+        issued_col.is_write = issued_col.is_write | entry_q[i].is_write;
+        issued_col.bank     = issued_col.bank | entry_q[i].bank;
+        issued_col.col      = issued_col.col | entry_q[i].col;
+        issued_col.tag      = issued_col.tag | entry_q[i].tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    issued_col_q <= issued_col;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_open_q  <= '0;
+      ref_row_q   <= '0;
+      held_q      <= '0;
+      issued_q    <= '0;
+      phy_ready_q <= 1'b0;
+      rd_grant_q  <= 1'b0;
+      wr_grant_q  <= 1'b0;
+    end else begin
+      if (row_cmd.valid) begin
+        unique case (row_cmd.op)
+          ROW_ACT: begin
+            ref_open_q[row_cmd.bank] <= 1'b1;
+            ref_row_q[row_cmd.bank]  <= row_cmd.row;
+          end
+          ROW_PRE:  ref_open_q[row_cmd.bank] <= 1'b0;
+          ROW_PREA: ref_open_q <= '0;
+          default:  ;
+        endcase
+      end
+      held_q      <= held_q + CNT_W'(enq_valid) - CNT_W'(credit);
+      issued_q    <= (issued_q | col_issue) & ~(alloc_onehot &{DEPTH{enq_fire}});
+      phy_ready_q <= phy_ready;
+      rd_grant_q  <= rd_grant;
+      wr_grant_q  <= wr_grant;
+    end
+  end
+
+  // QUEUE AND CREDITS
+  a_enq_has_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> (entry_valid_q != '1));
+
+  a_credit_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q == CNT_W'($countones(
+      entry_valid_q
+  )) + CNT_W'(credit));
+
+  a_col_carries_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) col_cmd.valid |-> (col_cmd == issued_col_q));
+
+  a_credit_follows_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) credit == col_cmd.valid);
+
+  // COMMAND OUTPUTS
+  a_hold_without_phy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !phy_ready_q |-> !row_cmd.valid && !col_cmd.valid);
+
+  a_rd_has_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_cmd.valid && !col_cmd.is_write |-> rd_grant_q);
+
+  a_wr_has_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_cmd.valid && col_cmd.is_write |-> wr_grant_q);
+
+  a_col_bank_open :
+  assert property (@(posedge clk) disable iff (!rst_n) col_cmd.valid |-> ref_open_q[col_cmd.bank]);
+
+  a_act_bank_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_cmd.valid && (row_cmd.op == ROW_ACT) |-> !ref_open_q[row_cmd.bank]);
+
+  a_pre_bank_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_cmd.valid && (row_cmd.op == ROW_PRE) |-> ref_open_q[row_cmd.bank]);
+
+  a_refpb_bank_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_cmd.valid && (row_cmd.op == ROW_REFPB) |-> !ref_open_q[row_cmd.bank]);
+
+  a_refab_all_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_cmd.valid && (row_cmd.op == ROW_REFAB) |-> (ref_open_q == '0));
+
+  a_buses_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_cmd.valid && col_cmd.valid |->
+      (row_cmd.op != ROW_PREA) && (row_cmd.op != ROW_REFAB) && (row_cmd.bank != col_cmd.bank));
+
+  a_row_op_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_cmd.valid |-> (row_cmd.op != ROW_NOP) && (row_cmd.op <= ROW_REFAB));
+
+  a_refpb_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evt_refpb == (row_cmd.valid && (row_cmd.op == ROW_REFPB)));
+
+  a_refab_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evt_refab == (row_cmd.valid && (row_cmd.op == ROW_REFAB)));
+
+  // Forced refresh holds every scheduler command and lets PREA through.
+  a_force_blocks_col :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_block |=> !col_cmd.valid);
+
+  a_force_row_ops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ref_block |=> !row_cmd.valid || (row_cmd.op == ROW_PREA) || (row_cmd.op == ROW_REFAB));
+
+  // PICK
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      pick
+  ) && ((pick & ~pick_req) == '0) && ((pick != '0) == (pick_req != '0)));
+
+  a_issue_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (col_issue & ~entry_valid_q) == '0);
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
+
+    a_issue_once :
+    assert property (@(posedge clk) disable iff (!rst_n) col_issue[i] |-> !issued_q[i]);
+
+    // A hit bit stands for the row that is open in its bank now, or that the
+    // ACT in the command register is opening.
+    a_hit_row_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid_q[i] && entry_hit_q[i] |->
+        (ref_open_q[entry_q[i].bank] && (ref_row_q[entry_q[i].bank] == entry_q[i].row))
+        || (row_cmd.valid && (row_cmd.op == ROW_ACT) && (row_cmd.bank == entry_q[i].bank)
+            && (row_cmd.row == entry_q[i].row)));
+
+    a_wait_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid_q[i] && entry_wait_q[i] |->
+        entry_valid_q[entry_wait_idx_q[i]] && age_older[entry_wait_idx_q[i]][i]
+        && (entry_q[entry_wait_idx_q[i]].bank == entry_q[i].bank)
+        && (entry_q[entry_wait_idx_q[i]].row == entry_q[i].row)
+        && (entry_q[entry_wait_idx_q[i]].col == entry_q[i].col));
+
+    a_pick_oldest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick[i] |-> ((pick_req & ~pick & ~age_older[i]) == '0));
+
+    for (genvar j = 0; j < DEPTH; j++) begin : g_pair
+      if (i != j) begin : g_other
+
+        a_one_order :
+        assert property (@(posedge clk) disable iff (!rst_n) age_older[i][j] != age_older[j][i]);
+
+        // Of two queued entries to one line, the younger always waits.
+        a_line_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          entry_valid_q[i] && entry_valid_q[j] && age_older[i][j]
+          && (entry_q[i].bank == entry_q[j].bank) && (entry_q[i].row == entry_q[j].row)
+          && (entry_q[i].col == entry_q[j].col) |-> entry_wait_q[j]);
+
+        a_new_youngest :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          enq_fire && alloc_onehot[i] |=> age_older[j][i]);
+
+      end
+    end
+  end
+
+endmodule
+
+bind hbc_pc_sched hbc_pc_sched_chk chk (
+    .*,
+    .age_older(u_age.older)
+);
