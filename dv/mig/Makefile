@@ -1,0 +1,45 @@
+ROOT      ?= $(abspath ../..)
+OUT       ?= $(ROOT)/build/mig
+VERILATOR ?= verilator
+JOBS      ?= 2
+SEED      ?= 1
+
+WAIVERS := $(wildcard $(ROOT)/rtl/hbc_lint.vlt)
+RTL     := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/prim/hbc_ram_1r1w.sv $(ROOT)/rtl/hbc_migrate.sv \
+           $(ROOT)/rtl/chk/hbc_migrate_chk.sv
+TB_CPP  := $(ROOT)/dv/mig/mig_tb.cpp
+
+VFLAGS := --cc --exe --build -j $(JOBS) -Wall -Wno-fatal --assert \
+          --x-assign unique --x-initial unique --top-module hbc_migrate
+
+.PHONY: all run run-large run-small clean
+
+all: $(OUT)/large/Vhbc_migrate $(OUT)/small/Vhbc_migrate
+
+$(OUT)/large/Vhbc_migrate: CFG_FLAG :=
+$(OUT)/small/Vhbc_migrate: CFG_FLAG := -DHBC_SMALL
+
+$(OUT)/%/Vhbc_migrate: $(RTL) $(TB_CPP) $(ROOT)/rtl/cfg_%/hbc_cfg_pkg.sv
+	rm -rf $(OUT)/$* && mkdir -p $(OUT)/$*
+	$(VERILATOR) $(VFLAGS) --Mdir $(OUT)/$* -o Vhbc_migrate -CFLAGS "-O1 -std=c++17 $(CFG_FLAG)" \
+	  $(WAIVERS) $(ROOT)/rtl/cfg_$*/hbc_cfg_pkg.sv $(RTL) $(TB_CPP) \
+	  > $(OUT)/$*/build.log 2>&1 || (tail -40 $(OUT)/$*/build.log; exit 1)
+
+run-large: $(OUT)/large/Vhbc_migrate
+	$(OUT)/large/Vhbc_migrate --seed=$(SEED) +verilator+rand+reset+2
+
+run-small: $(OUT)/small/Vhbc_migrate
+	$(OUT)/small/Vhbc_migrate --seed=$(SEED) +verilator+rand+reset+2
+
+# Both builds run even when one fails, and the closing line adds them up.
+run: all
+	@status=0; \
+	$(OUT)/large/Vhbc_migrate --seed=$(SEED) +verilator+rand+reset+2 > $(OUT)/large.log 2>&1 || status=1; \
+	$(OUT)/small/Vhbc_migrate --seed=$(SEED) +verilator+rand+reset+2 > $(OUT)/small.log 2>&1 || status=1; \
+	grep -hE '^(PASS|FAIL) |^  \[|%Error|Assertion' $(OUT)/large.log $(OUT)/small.log; \
+	tail -qn1 $(OUT)/large.log $(OUT)/small.log | \
+	  awk '$$2 == "passed," {p += $$1; f += $$3; n++} END {if (n < 2) f++; printf "%d passed, %d failed\n", p, f}'; \
+	exit $$status
+
+clean:
+	rm -rf $(OUT)/large $(OUT)/small

@@ -1,0 +1,34 @@
+# Migration engine testbench
+
+The testbench drives `hbc_migrate` alone, with its bound checker, from C++ models of the migration map pipeline, the stack routers and two host map pipelines. Run it with `make run` (both builds) or `make run-large SEED=n`.
+
+The models work as follows:
+
+- the migration map accepts requests with a random `map_ready`, stamps the epoch two cycles later and fixes the location from the current or staging entry,
+- each router admits copy reads and copy writes after random delays, one per channel and stack per cycle, so admissions reorder across stacks,
+- a copy read takes the line from the bench memory when it is admitted and returns it 2 to 20 cycles later,
+- the host read and write pipelines read both entries in stage 3, choose in stage 4 against the cycle's `mig_state`, read the entries again while held, and apply or check data at admission,
+- `epoch_busy` comes from the models' own in-flight requests plus random phantom traffic that stretches the fence,
+- `mig_swap` copies the staging table into the current table at that edge.
+
+Expected values come from these models and the choice rule, never from the design. Every cycle the bench checks that a started line is held until its copy write is admitted, that no line chooses its new location before then, that no started line chooses its old one, that a copy read comes only after a cycle in which every source was clear of the old epoch, and that a line starts only with a token in its own token count. At the end of a migration it checks that every moving line was copied exactly once from its old to its new location with the data read, that the swap came once after the last admission, that the engine stayed active with every bucket done for two more cycles, and that every line of the region holds its latest data at its final home.
+
+## Tests
+
+| test | what it covers |
+|---|---|
+| eight_buckets | 8 moving buckets at the default rate, host traffic aimed at the pointer |
+| fast_rate_reorder | 12 buckets, rate 1023, slow and reordered admissions |
+| slow_fences | heavy phantom traffic on every epoch source, 32 lines per bucket |
+| rate_bound | fast pipeline, rate 12 and burst 6, starts bounded by burst plus rate |
+| burst_zero | a burst of 0 acts as 1 |
+| refuse_shared_slot | two staging entries on one slot, code 1 |
+| refuse_target_in_use | a swap of two buckets, code 2 |
+| refuse_both | both faults, code 1 |
+| nothing_moves | staging equals current, swap with no copies |
+| region_disabled | disabled region, swap with no copies |
+| reset_mid_check | reset during the start check |
+| reset_mid_migration | reset after a random number of lines, then a full migration |
+| back_to_back | a second migration from the swapped table |
+
+The small build has one stack, and a table that covers 64 buckets uses every one of its 64 slots. No bucket can move there, so the small build runs only the tests that move nothing.
