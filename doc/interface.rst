@@ -280,7 +280,7 @@ device granules that the build lacks are unmapped.
    * - 0x100C + 0x20r + 8s
      - REGION_SHARE[r][s]
      - RW
-     - [6:0] slot budget on stack s (0), [14:8] home share in entries (0)
+     - [7:0] slot budget on stack s (0), [14:8] home share in entries (0)
    * - 0x2000 + 0x100p + 4g
      - EXTENT[p][g]
      - RW
@@ -292,11 +292,11 @@ device granules that the build lacks are unmapped.
    * - 0x4000 + 0x100r + 4i
      - TABLE[r][i]
      - RW
-     - [5:0] slot, [8] stack (0)
+     - [6:0] slot, [8] stack (0)
    * - 0x4800 + 4i
      - STAGING[i]
      - RW
-     - [5:0] slot, [8] stack (0)
+     - [6:0] slot, [8] stack (0)
 
 Counters are 32 bits wide and wrap. The C header ``sw/include/hbc_regs.h`` gives every offset, field
 and reset value.
@@ -335,7 +335,8 @@ matching region wins.
 
 Within the region the line offset L splits into a bucket offset o = L >> 6 and a bucket
 b = L[5:0] XOR fold(o), where fold XORs o in 6-bit pieces (bit i of o goes to bit i mod 6). Each
-region has a 64-entry table whose entry b names a stack and a slot. The line's stack line address is
+region has a 64-entry table whose entry b names a stack and one of its 128 slots. The line's stack
+line address is
 
     REGION_STACK_BASE[r][stack] + slot x 2^(size-6) + o
 
@@ -346,8 +347,9 @@ foldbank(row) sends bit (i + 7) mod 15 of the row to bit i mod 4. Both steps are
 lines share a location. The global PC index at the ports is stack x PCS_PER_STACK + PC.
 
 Software must write a region's tables, stack bases and shares while the region is disabled, then
-enable it. The slot budget is the capacity reserved for the region on a stack, and slots of
-different regions must not overlap. The block does not check overlap.
+enable it. The slot budget is the capacity reserved for the region on a stack, in slots of
+2^(size-6) lines. Slots run from 0 to 127, so a budget above 128 acts as 128. Slots of different
+regions must not overlap, and the block does not check overlap.
 
 Migration
 ---------
@@ -357,7 +359,9 @@ using the region. Software writes MIG_REGION, then the 64 STAGING entries, then 
 mode the rebalancer does the same on its own. The start is refused, with MIG_STATUS[2:1] set and
 INT_STATUS bit 2, if two staging entries share a slot on one stack, or if a bucket that moves targets
 a slot that any entry of the current table uses. A swap of two buckets therefore takes two migrations
-through a free slot.
+through a free slot. The 64 entries of a region that lives wholly on one stack fill 64 slots there, so
+its budget on that stack must be above 64 for any bucket to move. In the small build, which has one
+stack, every migration moves buckets between slots of that stack in this way.
 
 The engine copies the moving buckets one at a time, lowest index first, and each bucket line by line
 from offset 0 upwards, at a rate set by MIG_RATE. It holds host requests to the lines being copied.

@@ -39,7 +39,7 @@ module hbc_migrate
   localparam int unsigned WINDOW = 4;
   localparam int unsigned WIN_IDX_W = 2;
   localparam int unsigned WIN_CNT_W = 3;
-  localparam int unsigned SLOT_MAP = NUM_STACKS * TABLE_ENTRIES;
+  localparam int unsigned SLOT_MAP = NUM_STACKS * SLOTS_PER_STACK;
   localparam int unsigned SLOT_MAP_W = $clog2(SLOT_MAP);
   localparam int unsigned TOKEN_W = 14;  // up to 15 tokens of 256 plus one cycle of rate
   localparam int unsigned TOKEN_ONE = 256;

@@ -67,8 +67,10 @@ package hbc_pkg;
   localparam int unsigned REGION_W        = 3;
   localparam int unsigned TABLE_ENTRIES   = 64;
   localparam int unsigned BUCKET_W        = 6;
-  localparam int unsigned SLOT_W          = 6;
+  localparam int unsigned SLOTS_PER_STACK = 128;
+  localparam int unsigned SLOT_W          = 7;
   localparam int unsigned SHARE_W         = 7;  // 0 to 64 entries
+  localparam int unsigned BUDGET_W        = 8;  // 0 to 128 slots
   localparam int unsigned SIZE_LOG2_W     = 5;
   localparam int unsigned REGION_MIN_LOG2 = 10;
   localparam int unsigned BOFF_W          = DEV_LINE_W - BUCKET_W;
@@ -186,7 +188,7 @@ package hbc_pkg;
 
   typedef struct packed {
     logic [STACK_LINE_W-1:0] base;    // stack line address, bucket aligned
-    logic [SHARE_W-1:0]      budget;  // slots reserved on this stack
+    logic [BUDGET_W-1:0]     budget;  // slots reserved on this stack
     logic [SHARE_W-1:0]      home;    // home share in entries
   } hbc_region_stack_t;
 

@@ -18,6 +18,7 @@ module hbc_rebalancer
 );
 
   localparam int unsigned COUNT_W = $clog2(TABLE_ENTRIES + 1);
+  localparam int unsigned FREE_W = $clog2(SLOTS_PER_STACK + 1);
   localparam int unsigned GUARD_CYCLES = 4;
 
   typedef enum logic [2:0] {
@@ -73,31 +74,31 @@ module hbc_rebalancer
   assign hot = hot_q;
 
   // VISIT STATE
-  visit_state_e                                         state_q;
-  logic          [             23:0]                    interval_count_q;
-  logic          [     REGION_W-1:0]                    last_region_q;
-  logic          [     REGION_W-1:0]                    region_q;
-  logic          [     BUCKET_W-1:0]                    index_q;
-  logic          [       SLOT_W-1:0]                    slot_q;
-  logic          [   NUM_STACKS-1:0]                    visit_hot_q;
-  logic          [   NUM_STACKS-1:0][              7:0] visit_temp_q;
-  logic          [   NUM_STACKS-1:0][TABLE_ENTRIES-1:0] used_q;  // slots taken in the current table
-  logic          [   NUM_STACKS-1:0][      COUNT_W-1:0] count_q;  // entries per stack
-  logic          [      STACK_W-1:0]                    source_q;
-  logic          [      STACK_W-1:0]                    target_q;
-  logic          [      COUNT_W-1:0]                    want_q;
-  logic          [      COUNT_W-1:0]                    move_q;
-  logic          [      COUNT_W-1:0]                    moved_q;
-  logic          [TABLE_ENTRIES-1:0]                    free_q;  // free slots of the target
-  logic          [              2:0]                    guard_q;
-  hbc_table_wr_t                                        table_wr_q;
-  logic                                                 auto_start_q;
-  logic                                                 evt_noslot_q;
+  visit_state_e                                             state_q;
+  logic          [               23:0]                      interval_count_q;
+  logic          [       REGION_W-1:0]                      last_region_q;
+  logic          [       REGION_W-1:0]                      region_q;
+  logic          [       BUCKET_W-1:0]                      index_q;
+  logic          [         SLOT_W-1:0]                      slot_q;
+  logic          [     NUM_STACKS-1:0]                      visit_hot_q;
+  logic          [     NUM_STACKS-1:0][                7:0] visit_temp_q;
+  logic          [     NUM_STACKS-1:0][SLOTS_PER_STACK-1:0] used_q;  // slots in use
+  logic          [     NUM_STACKS-1:0][        COUNT_W-1:0] count_q;  // entries per stack
+  logic          [        STACK_W-1:0]                      source_q;
+  logic          [        STACK_W-1:0]                      target_q;
+  logic          [        COUNT_W-1:0]                      want_q;
+  logic          [        COUNT_W-1:0]                      move_q;
+  logic          [        COUNT_W-1:0]                      moved_q;
+  logic          [SLOTS_PER_STACK-1:0]                      free_q;  // free target slots
+  logic          [                2:0]                      guard_q;
+  hbc_table_wr_t                                            table_wr_q;
+  logic                                                     auto_start_q;
+  logic                                                     evt_noslot_q;
 
   // NEXT REGION
-  logic                                                 interval_done;
-  logic                                                 region_found;
-  logic          [     REGION_W-1:0]                    next_region;
+  logic                                                     interval_done;
+  logic                                                     region_found;
+  logic          [       REGION_W-1:0]                      next_region;
 
   assign interval_done = ({1'b0, interval_count_q} + 25'd1) >= {1'b0, cfg_rebal.interval};
 
@@ -206,24 +207,27 @@ module hbc_rebalancer
   end
 
   // FREE SLOTS OF THE TARGET
-  logic [TABLE_ENTRIES-1:0] pick_free;
-  logic [      SHARE_W-1:0] target_budget;
-  logic [      COUNT_W-1:0] free_count;
+  logic [SLOTS_PER_STACK-1:0] pick_free;
+  logic [       BUDGET_W-1:0] target_budget;
+  logic [         FREE_W-1:0] free_count;
+  logic [         FREE_W-1:0] want_wide;
 
   assign target_budget = cfg_region_stack[region_q][pick_target].budget;
 
   always_comb begin
-    for (int unsigned j = 0; j < TABLE_ENTRIES; j++) begin
-      pick_free[j] = !used_q[pick_target][j] && (SHARE_W'(j) < target_budget);
+    for (int unsigned j = 0; j < SLOTS_PER_STACK; j++) begin
+      pick_free[j] = !used_q[pick_target][j] && (BUDGET_W'(j) < target_budget);
     end
   end
 
   always_comb begin
     free_count = '0;
-    for (int unsigned j = 0; j < TABLE_ENTRIES; j++) begin
-      free_count = free_count + COUNT_W'(free_q[j]);
+    for (int unsigned j = 0; j < SLOTS_PER_STACK; j++) begin
+      free_count = free_count + FREE_W'(free_q[j]);
     end
   end
+
+  assign want_wide = FREE_W'(want_q);
 
   // WRITE WALK
   // The entry index and the target slot advance together. A moving entry
@@ -307,7 +311,7 @@ module hbc_rebalancer
         end
 
         ST_COUNT: begin
-          move_q  <= (free_count < want_q) ? free_count : want_q;
+          move_q  <= (free_count < want_wide) ? COUNT_W'(free_count) : want_q;
           moved_q <= '0;
           index_q <= '0;
           slot_q  <= '0;

@@ -193,7 +193,6 @@ module hbc_regs
         read_value = {
           17'd0,
           region_stack_q[decode.region][decode.stack_sel].home,
-          1'b0,
           region_stack_q[decode.region][decode.stack_sel].budget
         };
       end
@@ -210,13 +209,13 @@ module hbc_regs
         read_value = {
           23'd0,
           cur_table_q[decode.region][decode.index].stack,
-          2'd0,
+          1'd0,
           cur_table_q[decode.region][decode.index].slot
         };
       end
       REG_STAGING: begin
         read_value = {
-          23'd0, stage_table_q[decode.index].stack, 2'd0, stage_table_q[decode.index].slot
+          23'd0, stage_table_q[decode.index].stack, 1'd0, stage_table_q[decode.index].slot
         };
       end
       default:            read_value = '0;
@@ -265,8 +264,8 @@ module hbc_regs
   logic             [ DEV_LINE_W-1:0] wr_size_mask;
   hbc_table_entry_t                   wr_entry;
   logic                               wr_stack_bad;
-  logic             [    SHARE_W-1:0] wr_table_budget;
-  logic             [    SHARE_W-1:0] wr_stage_budget;
+  logic             [   BUDGET_W-1:0] wr_table_budget;
+  logic             [   BUDGET_W-1:0] wr_stage_budget;
   logic                               setup_enable;
   logic                               setup_cfg_bad;
   logic                               setup_table_bad;
@@ -279,7 +278,7 @@ module hbc_regs
   assign wr_size_log2   = apb_pwdata[12:8];
   assign wr_size_mask   = ~({DEV_LINE_W{1'b1}} << wr_size_log2);
   assign wr_entry.stack = apb_pwdata[8];
-  assign wr_entry.slot  = apb_pwdata[5:0];
+  assign wr_entry.slot  = apb_pwdata[SLOT_W-1:0];
   assign wr_stack_bad   = {1'b0, apb_pwdata[8]} >= 2'(NUM_STACKS);
 
   always_comb begin
@@ -482,7 +481,7 @@ module hbc_regs
         region_stack_q[decode_q.region][decode_q.stack_sel].base <= apb_pwdata[STACK_LINE_W-1:0];
       end
       if (decode_q.sel == REG_REGION_SHARE) begin
-        region_stack_q[decode_q.region][decode_q.stack_sel].budget <= apb_pwdata[6:0];
+        region_stack_q[decode_q.region][decode_q.stack_sel].budget <= apb_pwdata[BUDGET_W-1:0];
         region_stack_q[decode_q.region][decode_q.stack_sel].home   <= apb_pwdata[14:8];
       end
     end

@@ -28,6 +28,11 @@ static const char* BUILD_NAME = "large";
 
 static const int NUM_REGIONS = 8;
 static const int ENTRIES = 64;
+static const int SLOTS = 128;  // per stack
+static const int SLOT_W = 7;
+static const int ENTRY_W = SLOT_W + 1;
+static const int STACK_LINE_W = (NUM_STACKS > 1) ? 28 : 27;
+static const int REGION_STACK_W = STACK_LINE_W + 8 + 7;
 static const int BOFF_W = DEV_LINE_W - 6;
 static const int TAG_W = 7;
 static const int EPOCH_SRCS = 2 * NUM_PORTS + NUM_STACKS + 1;
@@ -160,6 +165,7 @@ struct Bench {
     Entry stage[ENTRIES];
     int rate = 25;
     int burst = 4;
+    int budget = SLOTS;  // slot budget of the region on every stack
 
     // memory at every stack location, and the latest data per line
     std::map<uint64_t, Line> mem;
@@ -265,13 +271,20 @@ struct Bench {
             put_bits(top->cfg_region, r * REGION_CFG_W + DEV_LINE_W, 5, (r == region) ? size_log2 : 10);
             put_bits(top->cfg_region, r * REGION_CFG_W + DEV_LINE_W + 5, 1, (r == region) && region_enable);
             for (int i = 0; i < ENTRIES; i++) {
-                put_bits(top->cfg_cur_table, (r * ENTRIES + i) * 7, 6, cur[r][i].slot);
-                put_bits(top->cfg_cur_table, (r * ENTRIES + i) * 7 + 6, 1, cur[r][i].stack);
+                put_bits(top->cfg_cur_table, (r * ENTRIES + i) * ENTRY_W, SLOT_W, cur[r][i].slot);
+                put_bits(top->cfg_cur_table, (r * ENTRIES + i) * ENTRY_W + SLOT_W, 1, cur[r][i].stack);
+            }
+            // home share, slot budget and base of every stack; the engine does not use them
+            for (int st = 0; st < NUM_STACKS; st++) {
+                int lsb = (r * NUM_STACKS + st) * REGION_STACK_W;
+                put_bits(top->cfg_region_stack, lsb, 7, (r == region) ? ENTRIES / NUM_STACKS : 0);
+                put_bits(top->cfg_region_stack, lsb + 7, 8, (r == region) ? budget : 0);
+                put_bits(top->cfg_region_stack, lsb + 15, STACK_LINE_W, 0);
             }
         }
         for (int i = 0; i < ENTRIES; i++) {
-            put_bits(top->cfg_stage_table, i * 7, 6, stage[i].slot);
-            put_bits(top->cfg_stage_table, i * 7 + 6, 1, stage[i].stack);
+            put_bits(top->cfg_stage_table, i * ENTRY_W, SLOT_W, stage[i].slot);
+            put_bits(top->cfg_stage_table, i * ENTRY_W + SLOT_W, 1, stage[i].stack);
         }
         put_bits(top->cfg_rebal, 0, 4, burst);
         put_bits(top->cfg_rebal, 4, 10, rate);
@@ -296,7 +309,8 @@ struct Bench {
         return l;
     }
 
-    // Current tables use slots 0..31 of each stack in turn; staging tables are built per test.
+    // Current tables use slots 0..31 of each stack in turn (0..63 with one stack); staging
+    // tables are built per test.
     void default_tables() {
         for (int r = 0; r < NUM_REGIONS; r++) {
             for (int i = 0; i < ENTRIES; i++) {
@@ -307,14 +321,29 @@ struct Bench {
         for (int i = 0; i < ENTRIES; i++) stage[i] = cur[region][i];
     }
 
-    // Moves the given buckets to free slots (slot 40 and up), alternating stacks.
+    // A random slot of the stack below the budget that neither table uses.
+    int free_slot(int stack) {
+        std::vector<int> free;
+        for (int slot = 0; slot < budget; slot++) {
+            bool used = false;
+            for (int i = 0; i < ENTRIES; i++) {
+                used |= cur[region][i] == Entry{stack, slot} || stage[i] == Entry{stack, slot};
+            }
+            if (!used) free.push_back(slot);
+        }
+        if (free.empty()) {
+            fail("no free slot for the staging table", uint64_t(stack));
+            return 0;
+        }
+        return free[size_t(rand_int(0, int(free.size()) - 1))];
+    }
+
+    // Moves the given buckets to free slots, alternating stacks where there are two.
     void move_buckets(const std::vector<int>& buckets) {
-        int next_free[2] = {40, 40};
         int k = 0;
         for (int b : buckets) {
             int s = (cur[region][b].stack + 1 + k) % NUM_STACKS;
-            stage[b].stack = s;
-            stage[b].slot = next_free[s]++;
+            stage[b] = Entry{s, free_slot(s)};
             k++;
         }
     }
@@ -896,12 +925,23 @@ static bool test_rate_bound(Bench& tb) {
     return tb.errors == 0;
 }
 
+static void expect_refusal(Bench& tb, int code) {
+    tb.start_migration();
+    tb.run_to_end(2000);
+    if (tb.refused_events != 1) tb.fail("start not refused");
+    if (tb.last_err != code) tb.fail("wrong refusal code", uint64_t(tb.last_err));
+    if (int(tb.top->mig_err_code) != code) tb.fail("error code not held", tb.top->mig_err_code);
+    if (!tb.lines.empty()) tb.fail("refused start copied lines");
+    if (tb.swaps || tb.done_events) tb.fail("refused start swapped");
+    if (tb.top->mig_busy) tb.fail("busy after refusal");
+}
+
 static bool refuse_case(Bench& tb, int expected) {
     setup(tb, 10, 100, 4);
-    if (NUM_STACKS > 1) tb.move_buckets(some_buckets(tb, 6));
+    tb.move_buckets(some_buckets(tb, 6));
     if (expected == 1) {
-        tb.stage[5] = Entry{NUM_STACKS - 1, 50};
-        tb.stage[9] = Entry{NUM_STACKS - 1, 50};
+        tb.stage[5] = Entry{NUM_STACKS - 1, 100};
+        tb.stage[9] = Entry{NUM_STACKS - 1, 100};
     }
     if (expected == 2) {
         // a swap of two buckets: each target is still in use by the other
@@ -913,21 +953,75 @@ static bool refuse_case(Bench& tb, int expected) {
         tb.stage[5] = tb.cur[tb.region][5];
     }
     tb.fill_memory();
-    tb.start_migration();
-    tb.run_to_end(2000);
-    int code = (expected == 3) ? 1 : expected;
-    if (tb.refused_events != 1) tb.fail("start not refused");
-    if (tb.last_err != code) tb.fail("wrong refusal code", uint64_t(tb.last_err));
-    if (int(tb.top->mig_err_code) != code) tb.fail("error code not held", tb.top->mig_err_code);
-    if (!tb.lines.empty()) tb.fail("refused start copied lines");
-    if (tb.swaps || tb.done_events) tb.fail("refused start swapped");
-    if (tb.top->mig_busy) tb.fail("busy after refusal");
+    expect_refusal(tb, (expected == 3) ? 1 : expected);
     return tb.errors == 0;
 }
 
 static bool test_refuse_shared_slot(Bench& tb) { return refuse_case(tb, 1); }
 static bool test_refuse_target_in_use(Bench& tb) { return refuse_case(tb, 2); }
 static bool test_refuse_both(Bench& tb) { return refuse_case(tb, 3); }
+
+// ONE STACK
+// The region lives wholly on stack 0 with a budget of 128. Buckets 2 and 40
+// already sit on slots 66 and 127, so slots 2 and 40 are free and every other
+// slot below 64 is in use.
+static void one_stack_tables(Bench& tb) {
+    for (int r = 0; r < NUM_REGIONS; r++) {
+        for (int i = 0; i < ENTRIES; i++) tb.cur[r][i] = Entry{0, i};
+    }
+    tb.cur[tb.region][2] = Entry{0, 66};
+    tb.cur[tb.region][40] = Entry{0, 127};
+    for (int i = 0; i < ENTRIES; i++) tb.stage[i] = tb.cur[tb.region][i];
+    tb.config_dirty = true;
+}
+
+// Targets 2 and 64 equal slots 66 and 0 in their low six bits, and both of
+// those are in use, so a check that dropped slot bit 6 would refuse the start.
+static bool test_one_stack_high_slots(Bench& tb) {
+    setup(tb, 10, 300, 6);
+    one_stack_tables(tb);
+    tb.stage[10] = Entry{0, 2};
+    tb.stage[20] = Entry{0, 64};
+    tb.stage[30] = Entry{0, 126};
+    tb.stage[50] = Entry{0, 40};
+    tb.stage[2] = Entry{0, 65};
+    tb.stage[40] = Entry{0, 100};
+    for (int b : {5, 17, 33, 61}) tb.stage[b] = Entry{0, tb.free_slot(0)};
+    tb.fill_memory();
+    for (int i = 0; i < 20; i++) tb.step();
+    tb.start_migration();
+    tb.run_to_end(400000);
+    if (tb.refused_events) tb.fail("valid staging table refused", uint64_t(tb.last_err));
+    tb.drain_host();
+    tb.check_migration_done();
+    tb.check_final_contents();
+    if (tb.host_reads_checked == 0 || tb.host_writes_done == 0) tb.fail("host traffic did not run");
+    return tb.errors == 0;
+}
+
+// Refusals on slots above 63, then an accepted start from the same tables.
+static bool test_one_stack_refusals(Bench& tb) {
+    setup(tb, 10, 300, 6);
+    one_stack_tables(tb);
+    tb.fill_memory();
+    tb.stage[40] = Entry{0, 80};
+    tb.stage[7] = Entry{0, 127};
+    expect_refusal(tb, 2);
+
+    tb.stage[40] = tb.cur[tb.region][40];
+    tb.stage[7] = Entry{0, 90};
+    tb.stage[8] = Entry{0, 90};
+    expect_refusal(tb, 1);
+
+    tb.stage[8] = Entry{0, 91};
+    tb.start_migration();
+    tb.run_to_end(400000);
+    if (tb.refused_events) tb.fail("valid staging table refused", uint64_t(tb.last_err));
+    tb.drain_host();
+    tb.check_migration_done();
+    tb.check_final_contents();
+    return tb.errors == 0;
+}
 
 static bool test_nothing_moves(Bench& tb) {
     setup(tb, 10, 25, 4);
@@ -991,8 +1085,6 @@ static bool test_reset_mid_migration(Bench& tb) {
     return tb.errors == 0;
 }
 
-// One stack has exactly 64 slots, so a start check with every slot in use can be
-// interrupted but no bucket can move.
 static bool test_reset_mid_check(Bench& tb) {
     setup(tb, 10, 100, 4);
     tb.fill_memory();
@@ -1021,8 +1113,7 @@ static bool test_back_to_back(Bench& tb) {
     // a second migration moves some buckets again from the swapped table
     tb.lines.clear();
     std::vector<int> again = some_buckets(tb, 4);
-    int slot = 60;
-    for (int b : again) tb.stage[b] = Entry{tb.cur[tb.region][b].stack, slot++};
+    for (int b : again) tb.stage[b] = Entry{tb.cur[tb.region][b].stack, tb.free_slot(tb.cur[tb.region][b].stack)};
     tb.start_migration();
     tb.run_to_end(400000);
     tb.drain_host();
@@ -1037,32 +1128,31 @@ int main(int argc, char** argv) {
         if (std::strncmp(argv[i], "--seed=", 7) == 0) seed = std::strtoull(argv[i] + 7, nullptr, 0);
     }
 
-    // Tests that move buckets need a free slot, which only the two-stack build has.
     struct Case {
         const char* name;
         TestFn fn;
-        bool needs_free_slot;
     } cases[] = {
-        {"eight_buckets", test_eight_buckets, true},
-        {"fast_rate_reorder", test_fast_rate, true},
-        {"slow_fences", test_slow_fences, true},
-        {"rate_bound", test_rate_bound, true},
-        {"burst_zero", test_burst_zero, true},
-        {"refuse_shared_slot", test_refuse_shared_slot, true},
-        {"refuse_target_in_use", test_refuse_target_in_use, false},
-        {"refuse_both", test_refuse_both, false},
-        {"nothing_moves", test_nothing_moves, false},
-        {"region_disabled", test_region_disabled, true},
-        {"reset_mid_check", test_reset_mid_check, false},
-        {"reset_mid_migration", test_reset_mid_migration, true},
-        {"back_to_back", test_back_to_back, true},
+        {"eight_buckets", test_eight_buckets},
+        {"fast_rate_reorder", test_fast_rate},
+        {"slow_fences", test_slow_fences},
+        {"rate_bound", test_rate_bound},
+        {"burst_zero", test_burst_zero},
+        {"refuse_shared_slot", test_refuse_shared_slot},
+        {"refuse_target_in_use", test_refuse_target_in_use},
+        {"refuse_both", test_refuse_both},
+        {"nothing_moves", test_nothing_moves},
+        {"region_disabled", test_region_disabled},
+        {"reset_mid_check", test_reset_mid_check},
+        {"reset_mid_migration", test_reset_mid_migration},
+        {"back_to_back", test_back_to_back},
+        {"one_stack_high_slots", test_one_stack_high_slots},
+        {"one_stack_refusals", test_one_stack_refusals},
     };
 
     int passed = 0;
     int failed = 0;
     int index = 0;
     for (const Case& c : cases) {
-        if (c.needs_free_slot && NUM_STACKS == 1) continue;
         Bench tb(seed * 1000 + uint64_t(index++));
         tb.test_name = c.name;
         bool ok = c.fn(tb) && tb.errors == 0 && tb.ctx->errorCount() == 0;

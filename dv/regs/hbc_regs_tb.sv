@@ -167,11 +167,11 @@ module hbc_regs_tb
   always_comb begin
     probe_cur_entry = {
       1'(cfg_cur_table[region_sel][probe_index].stack),
-      2'd0,
+      1'd0,
       cfg_cur_table[region_sel][probe_index].slot
     };
     probe_stage_entry = {
-      1'(cfg_stage_table[probe_index].stack), 2'd0, cfg_stage_table[probe_index].slot
+      1'(cfg_stage_table[probe_index].stack), 1'd0, cfg_stage_table[probe_index].slot
     };
     probe_extent = '0;
     probe_owner = '0;
@@ -192,7 +192,6 @@ module hbc_regs_tb
       probe_stack_base = 32'(cfg_region_stack[region_sel][STACK_W'(probe_stack)].base);
       probe_share = {
         cfg_region_stack[region_sel][STACK_W'(probe_stack)].home,
-        1'b0,
         cfg_region_stack[region_sel][STACK_W'(probe_stack)].budget
       };
     end

@@ -21,7 +21,7 @@ static const unsigned kDevGranW = 5, kPortW = 1, kPcW = 4;
 static const unsigned kPorts = 4, kStacks = 2, kPcs = 32, kQueueDepth = 16;
 static const unsigned kDevGranW = 7, kPortW = 2, kPcW = 5;
 #endif
-static const unsigned kRegions = 8, kEntries = 64, kHostGranules = 64;
+static const unsigned kRegions = 8, kEntries = 64, kHostGranules = 64, kSlots = 128;
 static const unsigned kDevGranules = 1u << kDevGranW;
 static const unsigned kDevLineW = kDevGranW + 22;
 static const unsigned kStackLineW = kPcW + 4 + 15 + 4;
@@ -260,7 +260,7 @@ static void build_map() {
       add("REGION_STACK_BASE" + tag2, 0x1008 + 0x20 * r + 8 * s, HBC_REGION_STACK_BASE(r, s), TABLE_RW, 0,
           HBC_REGION_STACK_BASE_RESET, low_mask(kStackLineW));
       add("REGION_SHARE" + tag2, 0x100C + 0x20 * r + 8 * s, HBC_REGION_SHARE(r, s), TABLE_RW, 0,
-          HBC_REGION_SHARE_RESET, 0x7F7F);
+          HBC_REGION_SHARE_RESET, 0x7FFF);
     }
   }
   for (unsigned p = 0; p < kPorts; p++) {
@@ -276,11 +276,11 @@ static void build_map() {
   for (unsigned r = 0; r < kRegions; r++) {
     for (unsigned i = 0; i < kEntries; i++) {
       add("TABLE[" + std::to_string(r) + "][" + std::to_string(i) + "]", 0x4000 + 0x100 * r + 4 * i,
-          HBC_TABLE(r, i), TABLE_RW, 0, HBC_ENTRY_RESET, 0x13F);
+          HBC_TABLE(r, i), TABLE_RW, 0, HBC_ENTRY_RESET, 0x17F);
     }
   }
   for (unsigned i = 0; i < kEntries; i++) {
-    add("STAGING[" + std::to_string(i) + "]", 0x4800 + 4 * i, HBC_STAGING(i), TABLE_RW, 0, HBC_ENTRY_RESET, 0x13F);
+    add("STAGING[" + std::to_string(i) + "]", 0x4800 + 4 * i, HBC_STAGING(i), TABLE_RW, 0, HBC_ENTRY_RESET, 0x17F);
   }
 }
 
@@ -354,13 +354,13 @@ static void test_header() {
       {"REGION_CFG.enable", HBC_REGION_CFG_ENABLE_SHIFT, HBC_REGION_CFG_ENABLE_MASK, 0, 1},
       {"REGION_CFG.size_log2", HBC_REGION_CFG_SIZE_LOG2_SHIFT, HBC_REGION_CFG_SIZE_LOG2_MASK, 8, 5},
       {"REGION_STACK_BASE", 0, HBC_REGION_STACK_BASE_MASK, 0, kStackLineW},
-      {"REGION_SHARE.budget", HBC_REGION_SHARE_BUDGET_SHIFT, HBC_REGION_SHARE_BUDGET_MASK, 0, 7},
+      {"REGION_SHARE.budget", HBC_REGION_SHARE_BUDGET_SHIFT, HBC_REGION_SHARE_BUDGET_MASK, 0, 8},
       {"REGION_SHARE.home", HBC_REGION_SHARE_HOME_SHIFT, HBC_REGION_SHARE_HOME_MASK, 8, 7},
       {"EXTENT.granule", HBC_EXTENT_GRANULE_SHIFT, HBC_EXTENT_GRANULE_MASK, 0, kDevGranW},
       {"EXTENT.valid", HBC_EXTENT_VALID_SHIFT, HBC_EXTENT_VALID_MASK, 31, 1},
       {"OWNER.port", HBC_OWNER_PORT_SHIFT, HBC_OWNER_PORT_MASK, 0, kPortW},
       {"OWNER.valid", HBC_OWNER_VALID_SHIFT, HBC_OWNER_VALID_MASK, 31, 1},
-      {"ENTRY.slot", HBC_ENTRY_SLOT_SHIFT, HBC_ENTRY_SLOT_MASK, 0, 6},
+      {"ENTRY.slot", HBC_ENTRY_SLOT_SHIFT, HBC_ENTRY_SLOT_MASK, 0, 7},
       {"ENTRY.stack", HBC_ENTRY_STACK_SHIFT, HBC_ENTRY_STACK_MASK, 8, 1},
   };
   for (const Field &field : fields) {
@@ -380,7 +380,8 @@ static void test_header() {
         "header table sizes");
   check(HBC_ERR_KIND_ISOLATION == 1 && HBC_ERR_KIND_REGION == 2 && HBC_ERR_KIND_PROTOCOL == 3, "header error kinds");
   check(HBC_MIG_ERROR_SHARED_SLOT == 1 && HBC_MIG_ERROR_SLOT_IN_USE == 2, "header migration error codes");
-  check(hbc_entry(1, 5) == 0x105 && hbc_entry(0, 63) == 0x3F, "hbc_entry packing");
+  check(hbc_entry(1, 5) == 0x105 && hbc_entry(0, 127) == 0x7F && hbc_entry(0, 128) == 0, "hbc_entry packing");
+  check(HBC_SLOTS_PER_STACK == kSlots, "header slots per stack");
 }
 
 // OUTPUT PROBES
@@ -570,7 +571,7 @@ static void test_unmapped() {
 // TABLES, EXTENTS AND OWNERS
 static void test_tables(std::mt19937 &rng) {
   for (unsigned r = 0; r < kRegions; r++)
-    for (unsigned s = 0; s < kStacks; s++) write_ok(HBC_REGION_SHARE(r, s), 64 | (10 << 8));
+    for (unsigned s = 0; s < kStacks; s++) write_ok(HBC_REGION_SHARE(r, s), 128 | (10 << 8));
 
   std::vector<uint32_t> extent(kPorts * kHostGranules);
   for (unsigned p = 0; p < kPorts; p++) {
@@ -588,14 +589,14 @@ static void test_tables(std::mt19937 &rng) {
   std::vector<uint32_t> table(kRegions * kEntries);
   for (unsigned r = 0; r < kRegions; r++) {
     for (unsigned i = 0; i < kEntries; i++) {
-      uint32_t value = (((r + i) % kStacks) << 8) | ((r * 7 + i * 5) % 64);
+      uint32_t value = (((r + i) % kStacks) << 8) | ((r * 7 + i * 5) % kSlots);
       table[r * kEntries + i] = value;
       write_ok(HBC_TABLE(r, i), value);
     }
   }
   std::vector<uint32_t> staging(kEntries);
   for (unsigned i = 0; i < kEntries; i++) {
-    staging[i] = ((i % kStacks) << 8) | (63 - i);
+    staging[i] = ((i % kStacks) << 8) | (127 - 2 * i);
     write_ok(HBC_STAGING(i), staging[i]);
   }
 
@@ -630,6 +631,25 @@ static void test_tables(std::mt19937 &rng) {
     g_top->eval();
     check(g_top->probe_stage_entry == staging[i], "cfg_stage_table[%u] output", i);
   }
+
+  // FIELD MASKS
+  // An all-ones write sets budget 255 and slot 127. The stack bit is kept
+  // only where the build has a second stack.
+  const uint32_t stack_bit = (kStacks > 1) ? 0x100u : 0u;
+  for (unsigned s = 0; s < kStacks; s++) {
+    const Reg *share = find("REGION_SHARE[0][" + std::to_string(s) + "]");
+    write_ok(HBC_REGION_SHARE(0, s), 0xFFFFFFFFu);
+    check(read_ok(HBC_REGION_SHARE(0, s)) == share->mask, "REGION_SHARE[0][%u] all ones", s);
+  }
+  const Reg *entry = find("TABLE[0][0]");
+  write_ok(HBC_TABLE(0, 0), 0xFFFFFEFFu | stack_bit);
+  check(read_ok(HBC_TABLE(0, 0)) == (entry->mask & (0xFFu | stack_bit)), "TABLE[0][0] all ones");
+  write_ok(HBC_TABLE(0, 0), table[0]);
+  write_ok(HBC_MIG_REGION, 0);
+  write_ok(HBC_STAGING(0), 0xFFFFFEFFu | stack_bit);
+  check(read_ok(HBC_STAGING(0)) == (entry->mask & (0xFFu | stack_bit)), "STAGING[0] all ones");
+  write_ok(HBC_STAGING(0), staging[0]);
+  for (unsigned s = 0; s < kStacks; s++) write_ok(HBC_REGION_SHARE(0, s), 128 | (10 << 8));
 }
 
 // REGION RULES
@@ -709,6 +729,19 @@ static void test_table_rules() {
   } else {
     write_refused(HBC_TABLE(r, 6), 0x100, "stack beyond the build");
   }
+  write_ok(HBC_REGION_SHARE(r, 0), 100);
+  write_ok(HBC_TABLE(r, 5), 99);
+  check(read_ok(HBC_TABLE(r, 5)) == 99, "TABLE slot above 64 below budget");
+  write_refused(HBC_TABLE(r, 5), 100, "slot at budget above 64");
+  write_refused(HBC_TABLE(r, 5), 127, "slot 127 above budget");
+  write_ok(HBC_REGION_SHARE(r, 0), 128);
+  write_ok(HBC_TABLE(r, 5), 127);
+  check(read_ok(HBC_TABLE(r, 5)) == 127, "slot 127 with budget 128");
+  write_ok(HBC_TABLE(r, 5), 0x80 | 3);
+  check(read_ok(HBC_TABLE(r, 5)) == 3, "TABLE bit 7 is not part of the slot");
+  write_ok(HBC_REGION_SHARE(r, 0), 0xFF);
+  check(read_ok(HBC_REGION_SHARE(r, 0)) == 0xFF, "budget field holds 8 bits");
+  write_ok(HBC_TABLE(r, 5), 127);
   write_ok(HBC_REGION_SHARE(r, 0), 0);
   write_refused(HBC_TABLE(r, 5), 0, "zero budget");
 
@@ -717,6 +750,12 @@ static void test_table_rules() {
   write_ok(HBC_MIG_REGION, 6);
   write_ok(HBC_STAGING(1), 19);
   write_refused(HBC_STAGING(1), 20, "staging slot at MIG_REGION budget");
+  write_ok(HBC_REGION_SHARE(6, 0), 65);
+  write_ok(HBC_STAGING(1), 64);
+  check(read_ok(HBC_STAGING(1)) == 64, "staging slot 64 below budget 65");
+  write_refused(HBC_STAGING(1), 65, "staging slot at MIG_REGION budget 65");
+  write_ok(HBC_REGION_SHARE(6, 0), 20);
+  write_ok(HBC_STAGING(1), 19);
   if (kStacks > 1) {
     write_ok(HBC_REGION_SHARE(6, 1), 5);
     write_ok(HBC_STAGING(2), 0x104);
@@ -771,13 +810,13 @@ static void test_rebal_and_swap() {
     g_top->rebal_region = 4;
     g_top->rebal_index = i;
     g_top->rebal_stack = (i / 3) % kStacks;
-    g_top->rebal_slot = (i * 11) % 64;
+    g_top->rebal_slot = (i * 11) % kSlots;
     tick();
   }
   g_top->rebal_valid = 0;
   check(read_ok(HBC_MIG_REGION) == 4, "rebalancer write sets MIG_REGION");
   for (unsigned i = 0; i < kEntries; i++) {
-    uint32_t expect = (((i / 3) % kStacks) << 8) | ((i * 11) % 64);
+    uint32_t expect = (((i / 3) % kStacks) << 8) | ((i * 11) % kSlots);
     check(read_ok(HBC_STAGING(i)) == expect, "STAGING[%u] from the rebalancer", i);
   }
 
@@ -788,7 +827,7 @@ static void test_rebal_and_swap() {
   tick();
   g_top->mig_swap = 0;
   for (unsigned i = 0; i < kEntries; i++) {
-    uint32_t expect = (((i / 3) % kStacks) << 8) | ((i * 11) % 64);
+    uint32_t expect = (((i / 3) % kStacks) << 8) | ((i * 11) % kSlots);
     check(read_ok(HBC_TABLE(4, i)) == expect, "TABLE[4][%u] after swap", i);
   }
   for (unsigned r = 0; r < kRegions; r++) {
@@ -799,7 +838,7 @@ static void test_rebal_and_swap() {
     }
   }
   for (unsigned i = 0; i < kEntries; i++) {
-    uint32_t expect = (((i / 3) % kStacks) << 8) | ((i * 11) % 64);
+    uint32_t expect = (((i / 3) % kStacks) << 8) | ((i * 11) % kSlots);
     check(read_ok(HBC_STAGING(i)) == expect, "STAGING[%u] kept after swap", i);
   }
   write_ok(HBC_REGION_CFG(4), 10 << 8);

@@ -26,6 +26,7 @@
 
 #define HBC_NUM_REGIONS     8u
 #define HBC_TABLE_ENTRIES   64u
+#define HBC_SLOTS_PER_STACK 128u
 #define HBC_HOST_GRANULES   64u
 #define HBC_DEV_GRANULES    (1u << HBC_DEV_GRAN_W)
 #define HBC_DEV_LINE_W      (HBC_DEV_GRAN_W + 22u)
@@ -258,7 +259,7 @@
 
 #define HBC_REGION_SHARE(r, s)          (0x100Cu + 0x20u * (r) + 8u * (s))
 #define HBC_REGION_SHARE_BUDGET_SHIFT   0u
-#define HBC_REGION_SHARE_BUDGET_MASK    0x0000007Fu
+#define HBC_REGION_SHARE_BUDGET_MASK    0x000000FFu
 #define HBC_REGION_SHARE_HOME_SHIFT     8u
 #define HBC_REGION_SHARE_HOME_MASK      0x00007F00u
 #define HBC_REGION_SHARE_RESET          0x00000000u
@@ -285,7 +286,7 @@
 #define HBC_TABLE(r, i)             (0x4000u + 0x100u * (r) + 4u * (i))
 #define HBC_STAGING(i)              (0x4800u + 4u * (i))
 #define HBC_ENTRY_SLOT_SHIFT        0u
-#define HBC_ENTRY_SLOT_MASK         0x0000003Fu
+#define HBC_ENTRY_SLOT_MASK         0x0000007Fu
 #define HBC_ENTRY_STACK_SHIFT       8u
 #define HBC_ENTRY_STACK_MASK        0x00000100u
 #define HBC_ENTRY_RESET             0x00000000u

@@ -30,5 +30,7 @@ Expected values come from these models and the choice rule, never from the desig
 | reset_mid_check | reset during the start check |
 | reset_mid_migration | reset after a random number of lines, then a full migration |
 | back_to_back | a second migration from the swapped table |
+| one_stack_high_slots | a region wholly on stack 0 with budget 128, ten buckets moving to free slots, most of them in 64..127, two of them equal to slots in use in their low six bits |
+| one_stack_refusals | the same tables, code 2 for a target of 127 in use, code 1 for two entries on slot 90, then an accepted start |
 
-The small build has one stack, and a table that covers 64 buckets uses every one of its 64 slots. No bucket can move there, so the small build runs only the tests that move nothing.
+Every test runs in both builds. Staging targets are drawn at random from the slots below the budget that neither table uses, so in the small build, whose current table fills slots 0..63 of its only stack, every moving bucket lands in 64..127. The engine itself does not see the budget, which the register block enforces on TABLE and STAGING writes.
