@@ -306,8 +306,9 @@ Refused writes
 
 * Locked registers (0x100 to 0x188) are refused while any ``hbm_phy_ready`` input is high, so DRAM
   timing never changes under traffic.
-* REGION_BASE, REGION_STACK_BASE and REGION_SHARE of an enabled region are refused. REGION_CFG of an
-  enabled region is refused unless the write only clears enable. REGION_CFG of MIG_REGION is refused
+* REGION_BASE, REGION_STACK_BASE and REGION_SHARE of an enabled region are refused. A REGION_CFG write
+  with enable clear to an enabled region disables it and leaves its size as it was, whatever the
+  write's size field holds, and one with enable set is refused. REGION_CFG of MIG_REGION is refused
   while a migration runs. A write that enables a region is refused if the size is below 10 or above
   the device line address width, or if REGION_BASE is not aligned to the size.
 * TABLE writes are refused while the region is enabled, if the stack does not exist, or if the slot
