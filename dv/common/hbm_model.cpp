@@ -1,0 +1,487 @@
+#include "hbm_model.h"
+
+#include <cstdio>
+#include <cstring>
+
+namespace {
+
+const int64_t kNever = INT64_MIN / 4;
+const size_t kMaxMessages = 200;
+
+int bank_group(int bank) { return (bank >> 2) & 3; }
+
+const char* row_op_name(int op) {
+  switch (op) {
+    case HBM_ROW_ACT: return "ACT";
+    case HBM_ROW_PRE: return "PRE";
+    case HBM_ROW_PREA: return "PREA";
+    case HBM_ROW_REFPB: return "REFpb";
+    case HBM_ROW_REFAB: return "REFab";
+    default: return "NOP";
+  }
+}
+
+}  // namespace
+
+HbmTiming HbmTiming::defaults() {
+  HbmTiming t;
+  t.rcd = 6;
+  t.rp = 6;
+  t.ras = 14;
+  t.rc = 20;
+  t.rrd_s = 2;
+  t.rrd_l = 3;
+  t.faw = 8;
+  t.ccd_s = 2;
+  t.ccd_l = 3;
+  t.wtr_s = 2;
+  t.wtr_l = 4;
+  t.rtw = 6;
+  t.wr = 7;
+  t.rtp = 3;
+  t.rfcpb = 64;
+  t.rfcab = 140;
+  t.rrefd = 4;
+  t.rl = 12;
+  t.wl = 4;
+  t.postpone_limit = 8;
+  t.pullin_limit = 8;
+  return t;
+}
+
+HbmPcModel::HbmPcModel(const std::string& name, const HbmTiming* timing)
+    : name_(name), timing_(timing), violations_(0) {
+  reset();
+}
+
+void HbmPcModel::reset() {
+  for (Bank& b : banks_) {
+    b.open = false;
+    b.row = 0;
+    b.act = b.close = b.rd = b.wr = b.refpb = kNever;
+  }
+  act_times_.clear();
+  for (int g = 0; g < 4; g++) {
+    last_col_[g] = kNever;
+    last_wr_bg_[g] = kNever;
+  }
+  last_rd_any_ = kNever;
+  last_pre_any_ = kNever;
+  last_refpb_any_ = kNever;
+  last_refab_ = kNever;
+  col_row_ = -1;
+
+  ticks_total_ = 0;
+  pending_ticks_ = 0;
+  refs_total_.fill(0);
+  for (auto& h : refs_hist_) h.fill(0);
+  ticks_hist_.fill(0);
+  over_postpone_.fill(false);
+  over_pullin_.fill(false);
+
+  pending_reads_.clear();
+  pending_writes_.clear();
+  rdata_valid_ = false;
+  rdata_.fill(0);
+
+  acts_ = reads_ = writes_ = refpb_ = refab_ = precharges_ = 0;
+}
+
+void HbmPcModel::refresh_tick() { pending_ticks_++; }
+
+int HbmPcModel::owed(int bank) const { return int(ticks_total_ - refs_total_[bank]); }
+
+uint64_t HbmPcModel::rule_count(const std::string& rule) const {
+  auto it = rule_counts_.find(rule);
+  return it == rule_counts_.end() ? 0 : it->second;
+}
+
+void HbmPcModel::flag(int64_t cycle, const char* rule, const std::string& detail) {
+  violations_++;
+  rule_counts_[rule]++;
+  if (messages_.size() < kMaxMessages) {
+    char head[160];
+    std::snprintf(head, sizeof head, "%s cycle %lld %s: ", name_.c_str(), (long long)cycle, rule);
+    messages_.push_back(head + detail);
+  }
+}
+
+// PEEK AND POKE
+bool HbmPcModel::peek_line(int bank, int row, int col, uint8_t out[64]) const {
+  auto it = lines_.find(key(bank, row, col));
+  if (it == lines_.end()) {
+    std::memset(out, 0, kLineBytes);
+    return false;
+  }
+  std::memcpy(out, it->second.data(), kLineBytes);
+  return true;
+}
+
+void HbmPcModel::poke_line(int bank, int row, int col, const uint8_t in[64]) {
+  std::array<uint8_t, 64>& line = lines_[key(bank, row, col)];
+  std::memcpy(line.data(), in, kLineBytes);
+}
+
+void HbmPcModel::clear_contents() { lines_.clear(); }
+
+// CLOCK EDGE
+void HbmPcModel::edge(uint64_t cycle, const HbmRowCmd& row, const HbmColCmd& col, bool wdata_valid,
+                      const uint32_t* wdata, uint32_t wdata_strb) {
+  const int64_t t = int64_t(cycle);
+
+  ticks_total_ += pending_ticks_;
+  pending_ticks_ = 0;
+
+  col_row_ = -1;
+  if (col.valid) apply_col(t, col);
+  if (row.valid) apply_row(t, row);
+  take_write_beat(t, wdata_valid, wdata, wdata_strb);
+  check_bounds(t);
+
+  // read return for the next edge
+  while (!pending_reads_.empty() && pending_reads_.front().due + 1 < t + 1) pending_reads_.pop_front();
+  rdata_valid_ = false;
+  for (const PendingRead& r : pending_reads_) {
+    int beat = int(t + 1 - r.due);
+    if (beat == 0 || beat == 1) {
+      rdata_valid_ = true;
+      std::memcpy(rdata_.data(), r.data.data() + 32 * beat, 32);
+      break;
+    }
+  }
+}
+
+void HbmPcModel::apply_col(int64_t t, const HbmColCmd& col) {
+  const HbmTiming& tm = *timing_;
+  const char* cmd = col.write ? "WR" : "RD";
+  char detail[160];
+  if (col.bank < 0 || col.bank >= kBanks || col.col < 0 || col.col >= kCols) {
+    std::snprintf(detail, sizeof detail, "%s bank %d col %d out of range", cmd, col.bank, col.col);
+    flag(t, "address", detail);
+    return;
+  }
+  Bank& b = banks_[col.bank];
+  const int bg = bank_group(col.bank);
+
+  if (!b.open) {
+    std::snprintf(detail, sizeof detail, "%s to closed bank %d", cmd, col.bank);
+    flag(t, "bank_state", detail);
+  } else {
+    col_row_ = b.row;
+  }
+  if (t - b.act < tm.rcd) {
+    std::snprintf(detail, sizeof detail, "%s bank %d %lld after ACT", cmd, col.bank, (long long)(t - b.act));
+    flag(t, "tRCD", detail);
+  }
+  for (int g = 0; g < 4; g++) {
+    int need = g == bg ? tm.ccd_l : tm.ccd_s;
+    if (t - last_col_[g] < need) {
+      std::snprintf(detail, sizeof detail, "%s bank %d %lld after column command to group %d", cmd, col.bank,
+                    (long long)(t - last_col_[g]), g);
+      flag(t, g == bg ? "tCCD_L" : "tCCD_S", detail);
+    }
+  }
+  if (t - last_refab_ < tm.rfcab) {
+    std::snprintf(detail, sizeof detail, "%s %lld after REFab", cmd, (long long)(t - last_refab_));
+    flag(t, "tRFCab", detail);
+  }
+
+  if (!col.write) {
+    for (int g = 0; g < 4; g++) {
+      int need = tm.wl + 2 + (g == bg ? tm.wtr_l : tm.wtr_s);
+      if (t - last_wr_bg_[g] < need) {
+        std::snprintf(detail, sizeof detail, "RD bank %d %lld after WR to group %d", col.bank,
+                      (long long)(t - last_wr_bg_[g]), g);
+        flag(t, g == bg ? "tWTR_L" : "tWTR_S", detail);
+      }
+    }
+    PendingRead r;
+    r.due = t + tm.rl;
+    if (!b.open || !peek_line(col.bank, b.row, col.col, r.data.data())) r.data.fill(0);
+    pending_reads_.push_back(r);
+    b.rd = t;
+    last_rd_any_ = t;
+    reads_++;
+  } else {
+    if (t - last_rd_any_ < tm.rtw) {
+      std::snprintf(detail, sizeof detail, "WR bank %d %lld after RD", col.bank, (long long)(t - last_rd_any_));
+      flag(t, "tRTW", detail);
+    }
+    PendingWrite w;
+    w.due = t + tm.wl;
+    w.bank = col.bank;
+    w.row = b.open ? b.row : -1;
+    w.col = col.col;
+    w.beats = 0;
+    pending_writes_.push_back(w);
+    b.wr = t;
+    last_wr_bg_[bg] = t;
+    writes_++;
+  }
+  last_col_[bg] = t;
+}
+
+void HbmPcModel::close_bank(int64_t t, int bank, const char* cmd) {
+  const HbmTiming& tm = *timing_;
+  Bank& b = banks_[bank];
+  char detail[160];
+  if (t - b.act < tm.ras) {
+    std::snprintf(detail, sizeof detail, "%s closes bank %d %lld after ACT", cmd, bank, (long long)(t - b.act));
+    flag(t, "tRAS", detail);
+  }
+  if (t - b.wr < tm.wl + 2 + tm.wr) {
+    std::snprintf(detail, sizeof detail, "%s closes bank %d %lld after WR", cmd, bank, (long long)(t - b.wr));
+    flag(t, "tWR", detail);
+  }
+  if (t - b.rd < tm.rtp) {
+    std::snprintf(detail, sizeof detail, "%s closes bank %d %lld after RD", cmd, bank, (long long)(t - b.rd));
+    flag(t, "tRTP", detail);
+  }
+  b.open = false;
+  b.close = t;
+}
+
+void HbmPcModel::apply_row(int64_t t, const HbmRowCmd& row) {
+  const HbmTiming& tm = *timing_;
+  char detail[160];
+  const char* cmd = row_op_name(row.op);
+
+  if (row.op < HBM_ROW_ACT || row.op > HBM_ROW_REFAB) {
+    std::snprintf(detail, sizeof detail, "row bus valid with op %d", row.op);
+    flag(t, "row_op", detail);
+    return;
+  }
+  bool banked = row.op == HBM_ROW_ACT || row.op == HBM_ROW_PRE || row.op == HBM_ROW_REFPB;
+  if (banked && (row.bank < 0 || row.bank >= kBanks)) {
+    std::snprintf(detail, sizeof detail, "%s bank %d out of range", cmd, row.bank);
+    flag(t, "address", detail);
+    return;
+  }
+  if (t - last_refab_ < tm.rfcab) {
+    std::snprintf(detail, sizeof detail, "%s %lld after REFab", cmd, (long long)(t - last_refab_));
+    flag(t, "tRFCab", detail);
+  }
+
+  switch (row.op) {
+    case HBM_ROW_ACT: {
+      Bank& b = banks_[row.bank];
+      const int bg = bank_group(row.bank);
+      if (row.row < 0 || row.row >= kRows) {
+        std::snprintf(detail, sizeof detail, "ACT row %d out of range", row.row);
+        flag(t, "address", detail);
+      }
+      if (b.open) {
+        std::snprintf(detail, sizeof detail, "ACT to open bank %d (row %d)", row.bank, b.row);
+        flag(t, "bank_state", detail);
+      }
+      if (t - b.close < tm.rp) {
+        std::snprintf(detail, sizeof detail, "ACT bank %d %lld after precharge", row.bank, (long long)(t - b.close));
+        flag(t, "tRP", detail);
+      }
+      if (t - b.act < tm.rc) {
+        std::snprintf(detail, sizeof detail, "ACT bank %d %lld after ACT", row.bank, (long long)(t - b.act));
+        flag(t, "tRC", detail);
+      }
+      if (t - b.refpb < tm.rfcpb) {
+        std::snprintf(detail, sizeof detail, "ACT bank %d %lld after REFpb", row.bank, (long long)(t - b.refpb));
+        flag(t, "tRFCpb", detail);
+      }
+      for (int j = 0; j < kBanks; j++) {
+        if (j == row.bank) continue;
+        bool same = bank_group(j) == bg;
+        int need = same ? tm.rrd_l : tm.rrd_s;
+        if (t - banks_[j].act < need) {
+          std::snprintf(detail, sizeof detail, "ACT bank %d %lld after ACT bank %d", row.bank,
+                        (long long)(t - banks_[j].act), j);
+          flag(t, same ? "tRRD_L" : "tRRD_S", detail);
+        }
+      }
+      if (act_times_.size() == 4 && t - act_times_.front() < tm.faw) {
+        std::snprintf(detail, sizeof detail, "ACT bank %d is the fifth in %lld cycles", row.bank,
+                      (long long)(t - act_times_.front() + 1));
+        flag(t, "tFAW", detail);
+      }
+      act_times_.push_back(t);
+      if (act_times_.size() > 4) act_times_.pop_front();
+      b.open = true;
+      b.row = row.row;
+      b.act = t;
+      acts_++;
+      break;
+    }
+    case HBM_ROW_PRE: {
+      if (!banks_[row.bank].open) {
+        std::snprintf(detail, sizeof detail, "PRE to closed bank %d", row.bank);
+        flag(t, "bank_state", detail);
+      } else {
+        close_bank(t, row.bank, "PRE");
+      }
+      last_pre_any_ = t;
+      precharges_++;
+      break;
+    }
+    case HBM_ROW_PREA: {
+      for (int j = 0; j < kBanks; j++) {
+        if (banks_[j].open) close_bank(t, j, "PREA");
+      }
+      last_pre_any_ = t;
+      precharges_++;
+      break;
+    }
+    case HBM_ROW_REFPB: {
+      Bank& b = banks_[row.bank];
+      if (b.open) {
+        std::snprintf(detail, sizeof detail, "REFpb to open bank %d", row.bank);
+        flag(t, "bank_state", detail);
+      }
+      if (t - b.close < tm.rp) {
+        std::snprintf(detail, sizeof detail, "REFpb bank %d %lld after precharge", row.bank, (long long)(t - b.close));
+        flag(t, "tRP", detail);
+      }
+      if (t - b.refpb < tm.rfcpb) {
+        std::snprintf(detail, sizeof detail, "REFpb bank %d %lld after REFpb", row.bank, (long long)(t - b.refpb));
+        flag(t, "tRFCpb", detail);
+      }
+      if (t - last_refpb_any_ < tm.rrefd) {
+        std::snprintf(detail, sizeof detail, "REFpb bank %d %lld after REFpb", row.bank,
+                      (long long)(t - last_refpb_any_));
+        flag(t, "tRREFD", detail);
+      }
+      b.refpb = t;
+      last_refpb_any_ = t;
+      refs_total_[row.bank]++;
+      refpb_++;
+      break;
+    }
+    case HBM_ROW_REFAB: {
+      for (int j = 0; j < kBanks; j++) {
+        if (banks_[j].open) {
+          std::snprintf(detail, sizeof detail, "REFab with bank %d open", j);
+          flag(t, "bank_state", detail);
+        }
+      }
+      if (t - last_pre_any_ < tm.rp) {
+        std::snprintf(detail, sizeof detail, "REFab %lld after precharge", (long long)(t - last_pre_any_));
+        flag(t, "tRP", detail);
+      }
+      if (t - last_refpb_any_ < tm.rfcpb) {
+        std::snprintf(detail, sizeof detail, "REFab %lld after REFpb", (long long)(t - last_refpb_any_));
+        flag(t, "tRFCpb", detail);
+      }
+      last_refab_ = t;
+      for (int j = 0; j < kBanks; j++) refs_total_[j]++;
+      refab_++;
+      break;
+    }
+    default:
+      break;
+  }
+}
+
+// WRITE DATA
+void HbmPcModel::take_write_beat(int64_t t, bool valid, const uint32_t* wdata, uint32_t strb) {
+  char detail[160];
+  int expected = 0;
+  for (PendingWrite& w : pending_writes_) {
+    int beat = int(t - w.due);
+    if (beat != 0 && beat != 1) continue;
+    expected++;
+    if (!valid) {
+      std::snprintf(detail, sizeof detail, "write beat %d of WR bank %d col %d missing", beat, w.bank, w.col);
+      flag(t, "write_beat", detail);
+      continue;
+    }
+    w.beats++;
+    if (w.row < 0 || wdata == nullptr) continue;
+    std::array<uint8_t, 64>& line = lines_[key(w.bank, w.row, w.col)];
+    for (int i = 0; i < 32; i++) {
+      if ((strb >> i) & 1u) line[32 * beat + i] = uint8_t(wdata[i / 4] >> (8 * (i % 4)));
+    }
+  }
+  if (expected > 1) flag(t, "write_beat", "two write bursts overlap");
+  if (valid && expected == 0) flag(t, "write_beat", "write beat with no WR due");
+
+  while (!pending_writes_.empty() && pending_writes_.front().due + 1 <= t) pending_writes_.pop_front();
+}
+
+void HbmPcModel::finish(uint64_t cycle) {
+  for (const PendingWrite& w : pending_writes_) {
+    char detail[160];
+    std::snprintf(detail, sizeof detail, "WR bank %d col %d still waits for %d beats", w.bank, w.col, 2 - w.beats);
+    flag(int64_t(cycle), "write_beat", detail);
+  }
+  pending_writes_.clear();
+}
+
+// REFRESH BOUNDS
+// The DUT tick may sit up to 2 cycles away from ours, so the postponement bound counts only ticks
+// at least 2 edges old and the pull-in bound counts refreshes at least 2 edges old.
+void HbmPcModel::check_bounds(int64_t t) {
+  const HbmTiming& tm = *timing_;
+  refs_hist_[2] = refs_hist_[1];
+  refs_hist_[1] = refs_hist_[0];
+  refs_hist_[0] = refs_total_;
+  ticks_hist_[2] = ticks_hist_[1];
+  ticks_hist_[1] = ticks_hist_[0];
+  ticks_hist_[0] = ticks_total_;
+
+  for (int j = 0; j < kBanks; j++) {
+    int64_t late_owed = ticks_hist_[2] - refs_total_[j];
+    bool over = late_owed > tm.postpone_limit;
+    if (over && !over_postpone_[j]) {
+      char detail[160];
+      std::snprintf(detail, sizeof detail, "bank %d owes %lld refreshes, limit %d", j, (long long)late_owed,
+                    tm.postpone_limit);
+      flag(t, "postpone", detail);
+    }
+    over_postpone_[j] = over;
+
+    int64_t early_ahead = refs_hist_[2][j] - ticks_total_;
+    over = early_ahead > tm.pullin_limit;
+    if (over && !over_pullin_[j]) {
+      char detail[160];
+      std::snprintf(detail, sizeof detail, "bank %d is %lld refreshes ahead, limit %d", j, (long long)early_ahead,
+                    tm.pullin_limit);
+      flag(t, "pullin", detail);
+    }
+    over_pullin_[j] = over;
+  }
+}
+
+// TICK AND HOT FLAG
+HbmTickModel::HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis)
+    : trefi_(trefi), hot_threshold_(hot_threshold), hysteresis_(hysteresis) {
+  reset();
+}
+
+void HbmTickModel::reset() {
+  sync1_ = sync2_ = 0;
+  hot_ = false;
+  counter_ = 0;
+}
+
+bool HbmTickModel::edge(bool refresh_enable, bool phy_ready, uint8_t temperature) {
+  bool tick = false;
+  int period = hot_ ? (*trefi_ >> 1) : *trefi_;
+  if (!refresh_enable || !phy_ready) {
+    counter_ = 0;
+  } else if (counter_ == period - 1) {
+    tick = true;
+    counter_ = 0;
+  } else if (counter_ > period - 1) {
+    counter_ = 0;
+  } else {
+    counter_++;
+  }
+
+  int clear_level = *hot_threshold_ - *hysteresis_;
+  if (clear_level < 0) clear_level = 0;
+  if (sync2_ > *hot_threshold_) {
+    hot_ = true;
+  } else if (sync2_ < clear_level) {
+    hot_ = false;
+  }
+  sync2_ = sync1_;
+  sync1_ = temperature;
+  return tick;
+}

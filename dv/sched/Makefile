@@ -1,0 +1,68 @@
+ROOT      ?= $(abspath ../..)
+OUT       ?= $(ROOT)/build/sched
+VERILATOR ?= verilator
+JOBS      ?= 2
+CXX       ?= g++
+
+# The scheduler and whatever it instantiates are found by module name under rtl/.
+SCHED_DIR ?= $(ROOT)/rtl
+CHECKERS  ?= $(wildcard $(ROOT)/rtl/chk/hbc_pc_sched*_chk.sv $(ROOT)/rtl/chk/hbc_refresh_chk.sv \
+               $(ROOT)/rtl/chk/hbc_age_matrix_chk.sv $(ROOT)/rtl/chk/hbc_fifo_chk.sv $(ROOT)/rtl/chk/hbc_rr_arb_chk.sv)
+WAIVERS   := $(wildcard $(ROOT)/rtl/hbc_lint.vlt)
+
+PRIMS   := $(wildcard $(ROOT)/rtl/prim/*.sv)
+TB_SV   := $(ROOT)/dv/sched/hbc_pc_sched_tb.sv
+TB_CPP  := $(ROOT)/dv/sched/sched_tb.cpp $(ROOT)/dv/common/hbm_model.cpp
+HEADERS := $(ROOT)/dv/common/hbm_model.h
+
+VFLAGS := --cc --exe --build -j $(JOBS) -Wall -Wno-fatal --assert \
+          --x-assign unique --x-initial unique \
+          --top-module hbc_pc_sched_tb -y $(SCHED_DIR) -y $(ROOT)/rtl/prim \
+          -CFLAGS "-O1 -std=c++17 -I$(ROOT)/dv/common"
+
+.PHONY: all test test-large test-small selftest soak clean
+
+all: $(OUT)/large/Vhbc_pc_sched_tb $(OUT)/small/Vhbc_pc_sched_tb $(OUT)/hbm_model_selftest
+
+$(OUT)/%/Vhbc_pc_sched_tb: $(TB_SV) $(TB_CPP) $(HEADERS) $(PRIMS) $(CHECKERS) $(wildcard $(SCHED_DIR)/*.sv)
+	rm -rf $(OUT)/$* && mkdir -p $(OUT)/$*
+	$(VERILATOR) $(VFLAGS) --Mdir $(OUT)/$* -o Vhbc_pc_sched_tb $(WAIVERS) \
+	  $(ROOT)/rtl/cfg_$*/hbc_cfg_pkg.sv $(ROOT)/rtl/hbc_pkg.sv $(PRIMS) $(CHECKERS) $(TB_SV) $(TB_CPP) \
+	  > $(OUT)/$*/build.log 2>&1 || (tail -40 $(OUT)/$*/build.log; exit 1)
+
+$(OUT)/hbm_model_selftest: $(ROOT)/dv/common/hbm_model_selftest.cpp $(ROOT)/dv/common/hbm_model.cpp $(HEADERS)
+	mkdir -p $(OUT)
+	$(CXX) -O1 -std=c++17 -Wall -Wextra -I$(ROOT)/dv/common -o $@ $(ROOT)/dv/common/hbm_model_selftest.cpp \
+	  $(ROOT)/dv/common/hbm_model.cpp
+
+selftest: $(OUT)/hbm_model_selftest
+	$(OUT)/hbm_model_selftest
+
+test-large: $(OUT)/large/Vhbc_pc_sched_tb
+	$(OUT)/large/Vhbc_pc_sched_tb --build=large $(ARGS)
+
+test-small: $(OUT)/small/Vhbc_pc_sched_tb
+	$(OUT)/small/Vhbc_pc_sched_tb --build=small $(ARGS)
+
+# Every bench runs even when one fails, and the closing line adds them up.
+test: all
+	@status=0; \
+	$(OUT)/hbm_model_selftest > $(OUT)/selftest.log || status=1; \
+	tail -1 $(OUT)/selftest.log | sed 's/^/hbm_model_selftest: /'; \
+	grep FAIL $(OUT)/selftest.log || true; \
+	$(OUT)/large/Vhbc_pc_sched_tb --build=large $(ARGS) | tee $(OUT)/large.log || status=1; \
+	$(OUT)/small/Vhbc_pc_sched_tb --build=small $(ARGS) | tee $(OUT)/small.log || status=1; \
+	tail -qn1 $(OUT)/selftest.log $(OUT)/large.log $(OUT)/small.log | \
+	  awk '{p += $$1; f += $$3} END {printf "%d passed, %d failed\n", p, f}'; \
+	exit $$status
+
+# Extra seeds on top of the named ones, for longer runs outside CI.
+SEEDS ?= 1 2 3 4 5 6 7 8
+soak: $(OUT)/large/Vhbc_pc_sched_tb $(OUT)/small/Vhbc_pc_sched_tb
+	@for s in $(SEEDS); do for b in large small; do \
+	  $(OUT)/$$b/Vhbc_pc_sched_tb --build=$$b --seed=$$s $(ARGS) | sed "s/^/seed $$s: /"; \
+	done; done | tee $(OUT)/soak.log | grep -v "^seed [0-9]*: PASS"; \
+	! grep -q "^seed [0-9]*: FAIL" $(OUT)/soak.log
+
+clean:
+	rm -rf $(OUT)/large $(OUT)/small $(OUT)/hbm_model_selftest

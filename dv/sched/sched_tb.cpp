@@ -1,0 +1,1482 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vhbc_pc_sched_tb.h"
+#include "hbm_model.h"
+#include "verilated.h"
+
+namespace {
+
+const int kPoolDepth = 16;
+const int kPoolNearFull = 12;
+const int kReadIndexes = 128;
+const int kWatchdog = 3000;
+
+uint64_t name_hash(const std::string& text) {
+  uint64_t h = 1469598103934665603ull;
+  for (char c : text) {
+    h ^= uint8_t(c);
+    h *= 1099511628211ull;
+  }
+  return h;
+}
+
+struct Request {
+  uint64_t seq;
+  bool write;
+  int bank, row, col;
+  int tag;
+  uint64_t enq_cycle;
+  std::array<uint8_t, 64> data;    // write data, or the expected read data
+  uint64_t mask;
+};
+
+struct SchedConfig {
+  int write_high, write_low, age_cap;
+  bool ref_enable;
+  int postpone_limit, pullin_limit;
+};
+
+uint64_t line_key(int bank, int row, int col) { return (uint64_t(bank) << 24) | (uint64_t(row) << 4) | uint64_t(col); }
+
+// Scheduler environment: router, lane, tick generator and HBM model around one DUT
+class Env {
+ public:
+  // KNOBS
+  double enq_prob = 0.5;
+  double withhold_prob = 0.0;
+  int withhold_max_run = 4;
+  double near_full_prob = 0.0;
+  int foreign_pool_max = 0;
+  std::function<bool(Env&, Request&)> traffic;       // fills bank, row, col and write
+  std::function<bool(uint64_t)> phy_fn;              // phy_ready of a cycle
+  std::function<uint8_t(uint64_t)> temp_fn;          // temperature code of a cycle
+  std::function<bool(uint64_t)> direct_tick_fn;      // ticks without the tick model
+  std::function<void(Env&)> hook;                    // called every cycle before the router
+  std::function<void(HbmTiming&, SchedConfig&)> dut_skew;  // DUT registers that differ from the model's
+  bool open_loop = false;  // offer traffic every cycle whatever the router backlog
+  bool rd_block = false;
+  bool wr_block = false;
+  bool rd_oneshot = false;  // one grant at the next chance, then back to the knob
+  bool wr_oneshot = false;
+
+  HbmTiming timing = HbmTiming::defaults();
+  SchedConfig sched;
+  int trefi = 1560;
+  int hot_threshold = 192;
+  int hysteresis = 16;
+
+  // OBSERVED THIS CYCLE
+  uint64_t cycle = 0;
+  bool out_rd_cand = false, out_wr_cand = false;
+  bool cur_rd_grant = false, cur_wr_grant = false;
+  HbmRowCmd out_row{false, 0, 0, 0};
+  HbmColCmd out_col{false, false, 0, 0};
+  int out_col_tag = 0;
+  std::shared_ptr<const Request> issued;  // request shown on col_cmd this cycle
+  int64_t issued_oldest_wait = -1;        // its cycles as the oldest, -1 if it was not the oldest
+  bool tick_now = false;
+
+  // RESULTS
+  bool failed = false;
+  std::string why;
+  uint64_t enqueued = 0, issued_count = 0, credits_back = 0;
+  uint64_t cmd_refpb = 0, cmd_refab = 0, evt_refpb = 0, evt_refab = 0;
+  uint64_t max_wait = 0, max_oldest_wait = 0;
+  size_t max_backlog = 0;
+  int max_idle_run = 0;
+  std::vector<uint32_t> read_waits;
+  std::string max_wait_what;
+  uint64_t ticks = 0, resets = 0;
+  uint64_t stall_cycles = 0;
+  int64_t gap_wr_pre = INT64_MAX, gap_rd_pre = INT64_MAX, gap_refpb_act = INT64_MAX;
+
+  int queue_depth = 0, num_dest = 0;
+
+  Env(const std::string& name, const std::vector<std::string>& plusargs) {
+    context_.reset(new VerilatedContext);
+    std::vector<std::string> args = {"sched_tb", "+verilator+rand+reset+2",
+                                     "+verilator+seed+" + std::to_string(1 + name_hash(name) % 1000000)};
+    for (const std::string& a : plusargs) args.push_back(a);
+    std::vector<const char*> argv;
+    for (const std::string& a : args) argv.push_back(a.c_str());
+    context_->commandArgs(int(argv.size()), argv.data());
+    context_->fatalOnError(false);
+    top_.reset(new Vhbc_pc_sched_tb(context_.get(), "top"));
+    rng_.seed(name_hash(name));
+    trace_ = std::getenv("SCHED_TRACE") != nullptr;
+    sched = SchedConfig{0, 0, 256, true, 8, 8};
+    model_.reset(new HbmPcModel(name, &timing));
+    tick_model_.reset(new HbmTickModel(&trefi, &hot_threshold, &hysteresis));
+    phy_fn = [](uint64_t) { return true; };
+    temp_fn = [](uint64_t) { return uint8_t(100); };
+  }
+
+  ~Env() { top_->final(); }
+
+  HbmPcModel& model() { return *model_; }
+  double uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+  int pick(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+  size_t outstanding() const { return by_seq_.size(); }
+  int credits() const { return credits_; }
+  bool hot() const { return tick_model_->hot(); }
+  int tick_counter() const { return tick_model_->counter(); }
+  size_t backlog() const { return pushed_.size(); }
+
+  // Requests that go ahead of the traffic generator, in order.
+  void push(bool write, int bank, int row, int col) {
+    Request r{};
+    r.write = write;
+    r.bank = bank;
+    r.row = row;
+    r.col = col;
+    pushed_.push_back(r);
+  }
+
+  void fail(const std::string& text) {
+    if (failed) return;
+    failed = true;
+    why = "cycle " + std::to_string(cycle) + ": " + text;
+  }
+
+  // Margin after the oldest request passes the age cap, from the timing in force.
+  int service_margin() const { return service_margin(sched.ref_enable); }
+  int service_margin(bool refresh) const {
+    const HbmTiming& t = timing;
+    int close = std::max({t.ras, t.wl + 2 + t.wr, t.rtp});
+    int turn = std::max(t.rtw, t.wl + 2 + t.wtr_l);
+    int grants = 2 * withhold_max_run + 2;
+    int margin = close + t.rp + t.rcd + turn + grants + 16;
+    if (refresh) margin += t.rfcpb + t.rfcab + t.rp + close;
+    return margin;
+  }
+
+  void start() {
+    apply_config();
+    top_->eval();
+    queue_depth = top_->build_queue_depth;
+    num_dest = top_->build_num_dest;
+    if (sched.write_high == 0) sched.write_high = queue_depth / 2;
+    if (sched.write_low == 0) sched.write_low = std::max(1, queue_depth / 8);
+    apply_config();
+    do_reset(6);
+  }
+
+  // Asynchronous reset in the middle of a test: every queued request is lost.
+  void reset_now(int cycles) {
+    do_reset(cycles);
+    resets++;
+  }
+
+  bool step() {
+    if (failed) return false;
+    const uint64_t n = cycle;
+
+    // OUTPUTS OF THIS CYCLE
+    bool credit = top_->credit;
+    out_rd_cand = top_->rd_cand;
+    out_wr_cand = top_->wr_cand;
+    out_row = HbmRowCmd{bool(top_->row_valid), int(top_->row_op), int(top_->row_bank), int(top_->row_addr)};
+    out_col = HbmColCmd{bool(top_->col_valid), bool(top_->col_write), int(top_->col_bank), int(top_->col_addr)};
+    out_col_tag = int(top_->col_tag);
+    bool out_evt_refpb = top_->evt_refpb;
+    bool out_evt_refab = top_->evt_refab;
+    issued = nullptr;
+    issued_oldest_wait = -1;
+
+    bool phy = phy_fn(n);
+    if (trace_) {
+      std::printf("  %6llu cand %d%d grant %d%d row %d/%s b%d r%d col %d/%c b%d c%d t%d credit %d phy %d\n",
+                  (unsigned long long)n, out_rd_cand, out_wr_cand, cur_rd_grant, cur_wr_grant, out_row.valid,
+                  out_row.valid ? row_op_text(out_row.op) : "-", out_row.bank, out_row.row, out_col.valid,
+                  out_col.valid ? (out_col.write ? 'W' : 'R') : '-', out_col.bank, out_col.col, out_col_tag, credit,
+                  phy);
+    }
+    if ((out_row.valid || out_col.valid) && !phy_prev_) fail("command issued after a cycle with phy_ready low");
+    if (out_col.valid && !out_col.write && !rd_grant_prev_) fail("RD without a read grant in the previous cycle");
+    if (out_col.valid && out_col.write && !wr_grant_prev_) fail("WR without a write grant in the previous cycle");
+
+    // TICK
+    uint8_t temperature = temp_fn(n);
+    if (direct_tick_fn) {
+      tick_model_->edge(sched.ref_enable, phy, temperature);
+      tick_now = direct_tick_fn(n);
+    } else {
+      tick_now = tick_model_->edge(sched.ref_enable, phy, temperature);
+    }
+
+    // HBM MODEL
+    auto beat = beats_.find(n);
+    uint64_t violations_before = model_->violations();
+    if (beat != beats_.end()) {
+      model_->edge(n, out_row, out_col, true, beat->second.words.data(), beat->second.strb);
+      beats_.erase(beat);
+    } else {
+      model_->edge(n, out_row, out_col, false, nullptr, 0);
+    }
+    if (model_->violations() != violations_before) {
+      fail("HBM model: " + (model_->messages().empty() ? std::string("violation") : model_->messages().back()));
+    }
+    if (tick_now) {
+      model_->refresh_tick();
+      ticks++;
+    }
+    check_read_return(n);
+
+    // COLUMN COMMAND
+    if (out_col.valid) take_issue(n, out_col.write, out_col.bank, out_col.col, out_col_tag);
+
+    // CLOSEST SAME-BANK SPACINGS
+    if (out_col.valid) {
+      (out_col.write ? last_wr_ : last_rd_)[out_col.bank] = int64_t(n);
+    }
+    if (out_row.valid) {
+      int b = out_row.bank;
+      if (out_row.op == HBM_ROW_PRE || out_row.op == HBM_ROW_PREA) {
+        for (int j = 0; j < 16; j++) {
+          if (out_row.op == HBM_ROW_PRE && j != b) continue;
+          if (last_wr_[j] >= last_close_[j]) gap_wr_pre = std::min(gap_wr_pre, int64_t(n) - last_wr_[j]);
+          if (last_rd_[j] >= last_close_[j]) gap_rd_pre = std::min(gap_rd_pre, int64_t(n) - last_rd_[j]);
+          last_close_[j] = int64_t(n);
+        }
+      }
+      if (out_row.op == HBM_ROW_REFPB) last_refpb_[b] = int64_t(n);
+      if (out_row.op == HBM_ROW_ACT && last_refpb_[b] >= 0 && last_refpb_[b] >= last_act_[b])
+        gap_refpb_act = std::min(gap_refpb_act, int64_t(n) - last_refpb_[b]);
+      if (out_row.op == HBM_ROW_ACT) last_act_[b] = int64_t(n);
+    }
+
+    // REFRESH RULES
+    if (tick_now) ticks_since_refab_++;
+    if (out_row.valid && out_row.op == HBM_ROW_REFPB && -model_->owed(out_row.bank) > sched.pullin_limit - 1)
+      fail("REFpb pulled bank " + std::to_string(out_row.bank) + " in to " +
+           std::to_string(-model_->owed(out_row.bank)) + ", more than one short of the pull-in limit");
+    if (out_row.valid && out_row.op == HBM_ROW_REFAB) {
+      if (!limit_reached_) {
+        std::string owed_text;
+        for (int b = 0; b < 16; b++) owed_text += " " + std::to_string(model_->owed(b) + 1);
+        fail("REFab with no bank at its postponement limit since the last one (owed before it:" + owed_text + ")");
+      }
+      if (cmd_refab > 0 && ticks_since_refab_ == 0) fail("second REFab with no tick since the first");
+      ticks_since_refab_ = 0;
+      limit_reached_ = false;
+    }
+    for (int b = 0; b < 16; b++) limit_reached_ = limit_reached_ || model_->owed(b) >= sched.postpone_limit;
+
+    // ROW COMMAND AND EVENTS
+    if (out_row.valid && out_row.op == HBM_ROW_REFPB) cmd_refpb++;
+    if (out_row.valid && out_row.op == HBM_ROW_REFAB) cmd_refab++;
+    if (out_evt_refpb) evt_refpb++;
+    if (out_evt_refab) evt_refab++;
+    if (std::llabs(int64_t(cmd_refpb) - int64_t(evt_refpb)) > 1) fail("evt_refpb count departs from REFpb commands");
+    if (std::llabs(int64_t(cmd_refab) - int64_t(evt_refab)) > 1) fail("evt_refab count departs from REFab commands");
+
+    // CREDITS
+    if (credit) credits_back++;
+    if (credits_back > issued_count) fail("credit returned for an entry that has not issued");
+
+    // AGE AND PROGRESS
+    bool stalled = !phy_prev_ || rd_block || wr_block;
+    if (stalled) stall_cycles++;
+    check_age(n, stalled);
+    check_idle(n, stalled);
+
+    if (hook) hook(*this);
+
+    // ROUTER
+    bool enq = false;
+    Request req{};
+    if (credits_ > 0) {
+      enq = next_request(req);
+    } else if (open_loop && traffic && uniform() < enq_prob) {
+      Request r{};
+      if (traffic(*this, r)) pushed_.push_back(r);
+    }
+    max_backlog = std::max(max_backlog, pushed_.size());
+    if (enq) accept(n, req);
+    if (trace_ && enq) {
+      std::printf("  %6llu enq seq %llu %c b%d r%d c%d t%d\n", (unsigned long long)n, (unsigned long long)req.seq,
+                  req.write ? 'W' : 'R', req.bank, req.row, req.col, req.tag);
+    }
+    if (credit) credits_++;
+    if (credits_ > queue_depth) fail("more credits returned than queue entries");
+
+    // LANE
+    release_pool(n);
+    bool rd_next = grant_next(out_rd_cand, cur_rd_grant, rd_block, rd_oneshot, rd_withheld_);
+    bool wr_next = grant_next(out_wr_cand, cur_wr_grant, wr_block, wr_oneshot, wr_withheld_);
+    foreign_walk();
+    int pool_used = pool_own_ + foreign_pool_;
+    bool near_full = pool_used >= kPoolNearFull || uniform() < near_full_prob;
+
+    // DRIVE AND CLOCK
+    top_->phy_ready = phy;
+    top_->ref_tick = tick_now;
+    top_->enq_valid = enq;
+    top_->enq_is_write = enq && req.write;
+    top_->enq_bank = enq ? req.bank : 0;
+    top_->enq_row = enq ? req.row : 0;
+    top_->enq_col = enq ? req.col : 0;
+    top_->enq_tag = enq ? req.tag : 0;
+    top_->rd_grant = cur_rd_grant;
+    top_->wr_grant = cur_wr_grant;
+    top_->pool_near_full = near_full_q_;
+    clock();
+
+    if (context_->gotError()) fail("an assertion or $error fired in the RTL (see stderr)");
+    if (context_->gotFinish()) fail("the RTL called $finish");
+
+    rd_grant_prev_ = cur_rd_grant;
+    wr_grant_prev_ = cur_wr_grant;
+    cur_rd_grant = rd_next;
+    cur_wr_grant = wr_next;
+    near_full_q_ = near_full;
+    phy_prev_ = phy;
+    cycle++;
+    return !failed;
+  }
+
+  bool run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++) {
+      if (!step()) return false;
+    }
+    return true;
+  }
+
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+    for (uint64_t i = 0; i < limit; i++) {
+      if (done()) return true;
+      if (!step()) return false;
+    }
+    if (!done()) fail("timed out waiting for " + what);
+    return !failed;
+  }
+
+  // Stop traffic, let every request issue and every credit come back.
+  bool drain(uint64_t limit = 60000) {
+    auto saved = traffic;
+    traffic = nullptr;
+    rd_block = wr_block = false;
+    bool ok = run_until([&] { return pushed_.empty() && by_seq_.empty() && !model_->busy() && returns_.empty(); },
+                        limit, "the queue to drain");
+    ok = ok && run(64);
+    traffic = saved;
+    if (!ok) return false;
+    if (credits_ != queue_depth) fail("router holds " + std::to_string(credits_) + " credits after drain");
+    return !failed;
+  }
+
+  void finish() {
+    model_->finish(cycle);
+    if (!failed && model_->violations()) fail("HBM model: " + model_->messages().back());
+    if (!failed && cmd_refpb != evt_refpb) fail("evt_refpb total differs from REFpb commands");
+    if (!failed && cmd_refab != evt_refab) fail("evt_refab total differs from REFab commands");
+  }
+
+ private:
+  struct BeatData {
+    std::array<uint32_t, 8> words;
+    uint32_t strb;
+  };
+  struct Return {
+    uint64_t due;
+    uint64_t seq;
+    std::array<uint8_t, 64> expect;
+  };
+
+  void apply_config() {
+    HbmTiming t = timing;
+    SchedConfig c = sched;
+    if (dut_skew) dut_skew(t, c);
+    top_->tim_rcd = t.rcd;
+    top_->tim_rp = t.rp;
+    top_->tim_ras = t.ras;
+    top_->tim_rc = t.rc;
+    top_->tim_rrd_s = t.rrd_s;
+    top_->tim_rrd_l = t.rrd_l;
+    top_->tim_faw = t.faw;
+    top_->tim_ccd_s = t.ccd_s;
+    top_->tim_ccd_l = t.ccd_l;
+    top_->tim_wtr_s = t.wtr_s;
+    top_->tim_wtr_l = t.wtr_l;
+    top_->tim_rtw = t.rtw;
+    top_->tim_wr = t.wr;
+    top_->tim_rtp = t.rtp;
+    top_->tim_rfcpb = t.rfcpb;
+    top_->tim_rfcab = t.rfcab;
+    top_->tim_rrefd = t.rrefd;
+    top_->sched_write_high = c.write_high;
+    top_->sched_write_low = c.write_low;
+    top_->sched_age_cap = c.age_cap;
+    top_->ref_enable = c.ref_enable;
+    top_->ref_trefi = trefi;
+    top_->ref_postpone_limit = c.postpone_limit;
+    top_->ref_pullin_limit = c.pullin_limit;
+    timing.postpone_limit = sched.postpone_limit;
+    timing.pullin_limit = sched.pullin_limit;
+  }
+
+  void clock() {
+    top_->clk = 0;
+    top_->eval();
+    context_->timeInc(1);
+    top_->clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+  }
+
+  void do_reset(int cycles) {
+    top_->enq_valid = 0;
+    top_->rd_grant = 0;
+    top_->wr_grant = 0;
+    top_->ref_tick = 0;
+    top_->pool_near_full = 0;
+    top_->phy_ready = phy_fn(cycle);
+    top_->clk = 0;
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+    for (int i = 0; i < cycles; i++) clock();
+    top_->clk = 0;
+    top_->eval();
+    top_->rst_n = 1;
+    top_->eval();
+
+    by_seq_.clear();
+    by_tag_.clear();
+    lines_.clear();
+    returns_.clear();
+    beats_.clear();
+    pool_release_.clear();
+    pool_free_.clear();
+    for (int i = 0; i < kPoolDepth; i++) pool_free_.insert(i);
+    pool_own_ = 0;
+    read_free_.clear();
+    for (int d = 0; d < std::max(1, num_dest); d++) {
+      for (int i = 0; i < kReadIndexes; i++) read_free_.push_back((d << 7) | i);
+    }
+    std::shuffle(read_free_.begin(), read_free_.end(), rng_);
+    read_release_.clear();
+    memory_.clear();
+    credits_ = queue_depth;
+    enqueued = issued_count = credits_back = 0;
+    cmd_refpb = cmd_refab = evt_refpb = evt_refab = 0;
+    rd_grant_prev_ = wr_grant_prev_ = cur_rd_grant = cur_wr_grant = false;
+    near_full_q_ = false;
+    phy_prev_ = phy_fn(cycle);
+    oldest_seq_ = UINT64_MAX;
+    last_progress_ = cycle;
+    last_refab_seen_ = INT64_MIN / 4;
+    idle_run_ = 0;
+    ticks_since_refab_ = 0;
+    limit_reached_ = false;
+    for (auto* history : {&last_wr_, &last_rd_, &last_close_, &last_refpb_, &last_act_}) history->fill(-1);
+    model_->reset();
+    model_->clear_contents();
+    tick_model_->reset();
+  }
+
+  bool next_request(Request& req) {
+    if ((pushed_.empty() || open_loop) && traffic && uniform() < enq_prob) {
+      Request r{};
+      if (traffic(*this, r)) pushed_.push_back(r);
+    }
+    if (pushed_.empty()) return false;
+    Request& head = pushed_.front();
+    if (head.write) {
+      if (pool_free_.empty() || pool_own_ + foreign_pool_ >= kPoolDepth) return false;
+    } else if (read_free_.empty()) {
+      return false;
+    }
+    req = head;
+    pushed_.pop_front();
+    return true;
+  }
+
+  void accept(uint64_t n, Request& req) {
+    req.seq = next_seq_++;
+    req.enq_cycle = n;
+    uint64_t key = line_key(req.bank, req.row, req.col);
+    std::array<uint8_t, 64>& line = memory_[key];
+    if (req.write) {
+      auto it = pool_free_.begin();
+      std::advance(it, pick(0, int(pool_free_.size()) - 1));
+      req.tag = *it;
+      pool_free_.erase(it);
+      pool_own_++;
+      for (int i = 0; i < 64; i++) req.data[i] = uint8_t(rng_());
+      req.mask = uniform() < 0.7 ? ~0ull : rng_();
+      for (int i = 0; i < 64; i++) {
+        if ((req.mask >> i) & 1) line[i] = req.data[i];
+      }
+    } else {
+      req.tag = read_free_.front();
+      read_free_.pop_front();
+      req.data = line;
+      req.mask = 0;
+    }
+    credits_--;
+    enqueued++;
+    auto stored = std::make_shared<Request>(req);
+    by_seq_[req.seq] = stored;
+    by_tag_[tag_key(req.write, req.tag)] = stored;
+    lines_[key].push_back(stored);
+  }
+
+  static uint64_t tag_key(bool write, int tag) { return (uint64_t(write) << 32) | uint64_t(tag); }
+
+  void take_issue(uint64_t n, bool write, int bank, int col, int tag) {
+    auto found = by_tag_.find(tag_key(write, tag));
+    if (found == by_tag_.end()) {
+      fail(std::string(write ? "WR" : "RD") + " with tag " + std::to_string(tag) + " matches no queued request");
+      return;
+    }
+    std::shared_ptr<Request> req = found->second;
+    if (req->bank != bank || req->col != col) {
+      fail("tag " + std::to_string(tag) + " issued at bank " + std::to_string(bank) + " col " + std::to_string(col) +
+           ", request has bank " + std::to_string(req->bank) + " col " + std::to_string(req->col));
+      return;
+    }
+    if (model_->col_row() != req->row) {
+      fail("tag " + std::to_string(tag) + " issued at row " + std::to_string(model_->col_row()) +
+           ", request row " + std::to_string(req->row));
+      return;
+    }
+
+    // same-line order
+    uint64_t key = line_key(req->bank, req->row, req->col);
+    auto& list = lines_[key];
+    for (const auto& other : list) {
+      if (other->seq < req->seq && (other->write || req->write)) {
+        fail(std::string(req->write ? "WR" : "RD") + " seq " + std::to_string(req->seq) + " passed older " +
+             (other->write ? "WR" : "RD") + " seq " + std::to_string(other->seq) + " to the same line");
+        return;
+      }
+    }
+    list.erase(std::find(list.begin(), list.end(), req));
+    if (list.empty()) lines_.erase(key);
+
+    // data path
+    if (write) {
+      for (int beat = 0; beat < 2; beat++) {
+        BeatData b;
+        for (int w = 0; w < 8; w++) {
+          uint32_t word = 0;
+          for (int k = 0; k < 4; k++) word |= uint32_t(req->data[32 * beat + 4 * w + k]) << (8 * k);
+          b.words[w] = word;
+        }
+        b.strb = uint32_t(req->mask >> (32 * beat));
+        beats_[n + timing.wl + beat] = b;
+      }
+      pool_release_.push_back({n + timing.wl + 2, req->tag});
+    } else {
+      read_waits.push_back(uint32_t(n - req->enq_cycle));
+      returns_.push_back(Return{n + uint64_t(timing.rl), req->seq, req->data});
+      read_release_.push_back({n + timing.rl + 2, req->tag});
+    }
+
+    uint64_t wait = n - req->enq_cycle;
+    if (wait > max_wait) {
+      max_wait = wait;
+      max_wait_what = std::string(req->write ? "WR" : "RD") + " seq " + std::to_string(req->seq) + " at cycle " +
+                      std::to_string(n);
+    }
+    if (req->seq == oldest_seq_) {
+      issued_oldest_wait = int64_t(n - oldest_since_);
+      max_oldest_wait = std::max(max_oldest_wait, n - oldest_since_);
+    }
+    issued = req;
+    issued_count++;
+    last_progress_ = n;
+    by_seq_.erase(req->seq);
+    by_tag_.erase(found);
+  }
+
+  void check_read_return(uint64_t n) {
+    // beats for the next edge
+    while (!returns_.empty() && returns_.front().due + 1 < n + 1) returns_.pop_front();
+    bool expect = false;
+    int beat = 0;
+    const Return* ret = nullptr;
+    for (const Return& r : returns_) {
+      if (r.due == n + 1 || r.due + 1 == n + 1) {
+        expect = true;
+        beat = int(n + 1 - r.due);
+        ret = &r;
+        break;
+      }
+    }
+    if (expect != model_->rdata_valid()) {
+      fail("read return from the HBM model out of step with the RDs seen");
+      return;
+    }
+    if (!expect) return;
+    const uint32_t* words = model_->rdata();
+    for (int i = 0; i < 32; i++) {
+      uint8_t got = uint8_t(words[i / 4] >> (8 * (i % 4)));
+      if (got != ret->expect[32 * beat + i]) {
+        fail("read seq " + std::to_string(ret->seq) + " byte " + std::to_string(32 * beat + i) +
+             " does not match the writes enqueued before it");
+        return;
+      }
+    }
+  }
+
+  void check_age(uint64_t n, bool stalled) {
+    if (by_seq_.empty()) {
+      oldest_seq_ = UINT64_MAX;
+      last_progress_ = n;
+      return;
+    }
+    const Request& oldest = *by_seq_.begin()->second;
+    if (oldest.seq != oldest_seq_) {
+      oldest_seq_ = oldest.seq;
+      oldest_since_ = std::max<uint64_t>(n, oldest.enq_cycle);
+    }
+    if (stalled) {
+      oldest_since_++;
+      last_progress_++;
+    }
+    uint64_t limit = uint64_t(sched.age_cap + service_margin());
+    if (n > oldest_since_ && n - oldest_since_ > limit) {
+      fail("oldest request seq " + std::to_string(oldest.seq) + " waited " + std::to_string(n - oldest_since_) +
+           " cycles as the oldest, bound " + std::to_string(limit));
+    }
+    if (n > last_progress_ && n - last_progress_ > kWatchdog) fail("watchdog: no RD or WR for too long");
+  }
+
+  // With requests queued and no refresh in the way, some command must issue within a few timing windows.
+  void check_idle(uint64_t n, bool stalled) {
+    if (out_row.valid && out_row.op == HBM_ROW_REFAB) last_refab_seen_ = int64_t(n);
+    bool refresh_near = false;
+    for (int b = 0; b < 16; b++) refresh_near = refresh_near || model_->owed(b) >= sched.postpone_limit;
+    const int64_t t = int64_t(n);
+    refresh_near = refresh_near || t - last_refab_seen_ <= timing.rfcab + timing.rp + 32;
+    bool all_refreshing = true;
+    for (const auto& entry : by_seq_) {
+      int64_t since = last_refpb_[entry.second->bank] < 0 ? INT64_MAX : t - last_refpb_[entry.second->bank];
+      all_refreshing = all_refreshing && since <= timing.rfcpb + 16;
+    }
+    refresh_near = refresh_near || (!by_seq_.empty() && all_refreshing);
+    if (by_seq_.empty() || out_row.valid || out_col.valid || stalled || refresh_near) {
+      idle_run_ = 0;
+      return;
+    }
+    idle_run_++;
+    max_idle_run = std::max(max_idle_run, idle_run_);
+    if (idle_run_ > idle_limit()) {
+      fail("no command for " + std::to_string(idle_run_) + " cycles with " + std::to_string(by_seq_.size()) +
+           " requests queued and no refresh due");
+    }
+  }
+
+ public:
+  int idle_limit() const {
+    const HbmTiming& t = timing;
+    int close = std::max({t.ras, t.wl + 2 + t.wr, t.rtp});
+    int turn = std::max(t.rtw, t.wl + 2 + t.wtr_l);
+    return std::max(t.rc, t.faw) + close + t.rp + t.rcd + turn + 2 * withhold_max_run + 2 + 32;
+  }
+
+ private:
+  void release_pool(uint64_t n) {
+    while (!pool_release_.empty() && pool_release_.front().first <= n) {
+      pool_free_.insert(pool_release_.front().second);
+      pool_own_--;
+      pool_release_.pop_front();
+    }
+    while (!read_release_.empty() && read_release_.front().first <= n) {
+      read_free_.push_back(read_release_.front().second);
+      read_release_.pop_front();
+    }
+  }
+
+  // The lane registers its grant on the candidate flag, never in two cycles running.
+  bool grant_next(bool cand, bool current, bool block, bool& oneshot, int& withheld) {
+    if (!cand || current) return false;
+    if (oneshot) {
+      oneshot = false;
+      withheld = 0;
+      return true;
+    }
+    if (block) return false;
+    if (withhold_prob > 0 && withheld < withhold_max_run && uniform() < withhold_prob) {
+      withheld++;
+      return false;
+    }
+    withheld = 0;
+    return true;
+  }
+
+  void foreign_walk() {
+    if (foreign_pool_max == 0) {
+      foreign_pool_ = 0;
+      return;
+    }
+    if (uniform() < 0.05) foreign_pool_ = std::max(0, std::min(foreign_pool_max, foreign_pool_ + pick(-1, 1)));
+  }
+
+  static const char* row_op_text(int op) {
+    static const char* names[] = {"NOP", "ACT", "PRE", "PREA", "REFpb", "REFab", "op6", "op7"};
+    return names[op & 7];
+  }
+
+  bool trace_ = false;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vhbc_pc_sched_tb> top_;
+  std::unique_ptr<HbmPcModel> model_;
+  std::unique_ptr<HbmTickModel> tick_model_;
+  std::mt19937_64 rng_;
+
+  std::deque<Request> pushed_;
+  std::map<uint64_t, std::shared_ptr<Request>> by_seq_;
+  std::map<uint64_t, std::shared_ptr<Request>> by_tag_;
+  std::map<uint64_t, std::vector<std::shared_ptr<Request>>> lines_;
+  std::map<uint64_t, std::array<uint8_t, 64>> memory_;
+  std::map<uint64_t, BeatData> beats_;
+  std::deque<Return> returns_;
+  std::deque<std::pair<uint64_t, int>> pool_release_;
+  std::deque<std::pair<uint64_t, int>> read_release_;
+  std::set<int> pool_free_;
+  std::deque<int> read_free_;
+  int pool_own_ = 0;
+  int foreign_pool_ = 0;
+  uint64_t next_seq_ = 0;
+  int credits_ = 0;
+
+  bool rd_grant_prev_ = false, wr_grant_prev_ = false;
+  int rd_withheld_ = 0, wr_withheld_ = 0;
+  bool near_full_q_ = false;
+  bool phy_prev_ = true;
+  uint64_t oldest_seq_ = UINT64_MAX;
+  uint64_t oldest_since_ = 0;
+  int64_t last_refab_seen_ = INT64_MIN / 4;
+  int idle_run_ = 0;
+  uint64_t ticks_since_refab_ = 0;
+  bool limit_reached_ = false;
+  std::array<int64_t, 16> last_wr_, last_rd_, last_close_, last_refpb_, last_act_;
+  uint64_t last_progress_ = 0;
+};
+
+// TRAFFIC
+struct RandomTraffic {
+  std::vector<int> banks;
+  int rows_per_bank = 4;
+  int cols = 16;
+  double write_frac = 1.0 / 3.0;
+  double hit_frac = 0.0;  // share that repeats the previous bank and row
+  int lines = 0;          // nonzero: draw from this many fixed lines
+  uint64_t salt = 0;
+  int last_bank = 0, last_row = 0;
+
+  bool operator()(Env& env, Request& r) {
+    r.write = env.uniform() < write_frac;
+    if (lines > 0) {
+      int line = env.pick(0, lines - 1);
+      r.bank = banks[size_t(line) % banks.size()];
+      r.row = int((salt + 977 * uint64_t(line / int(banks.size())) % 32768) % 32768);
+      r.col = line % cols;
+      return true;
+    }
+    if (env.uniform() < hit_frac) {
+      r.bank = last_bank;
+      r.row = last_row;
+    } else {
+      r.bank = banks[size_t(env.pick(0, int(banks.size()) - 1))];
+      r.row = int((salt + 4099 * uint64_t(r.bank) + 131 * uint64_t(env.pick(0, rows_per_bank - 1))) % 32768);
+    }
+    r.col = env.pick(0, cols - 1);
+    last_bank = r.bank;
+    last_row = r.row;
+    return true;
+  }
+};
+
+std::vector<int> all_banks() {
+  std::vector<int> b;
+  for (int i = 0; i < HbmPcModel::kBanks; i++) b.push_back(i);
+  return b;
+}
+
+// TESTS
+struct Result {
+  std::string info;
+};
+
+using TestFn = std::function<void(Env&, Result&)>;
+
+void test_twr_pre(Env& env, Result& res) {
+  // a row miss to the bank right behind a WR (tWR) or a RD (tRTP), at every gap
+  int row = 10;
+  int pairs = 0;
+  for (int write = 1; write >= 0; write--) {
+    for (int gap = 0; gap <= 12; gap++) {
+      int bank = gap % 16;
+      env.push(write, bank, row, gap);
+      if (!env.run(gap)) return;
+      env.push(false, bank, row + 1, 0);
+      env.push(true, bank, row + 2, 1);
+      if (!env.drain()) return;
+      row += 3;
+      pairs++;
+    }
+  }
+  // the same with WR and RD streams that keep the bank busy
+  for (int i = 0; i < 40 && !env.failed; i++) {
+    int bank = env.pick(0, 3);
+    env.push(true, bank, 500 + i, env.pick(0, 15));
+    env.push(env.uniform() < 0.5, bank, 700 + i, env.pick(0, 15));
+    env.run(env.pick(0, 6));
+  }
+  env.drain();
+  res.info = std::to_string(pairs) + " gap pairs, closest WR to PRE " + std::to_string(env.gap_wr_pre) +
+             ", RD to PRE " + std::to_string(env.gap_rd_pre);
+}
+
+void test_refpb_act(Env& env, Result& res) {
+  // enqueue to a bank k cycles after its REFpb shows, k swept
+  int seen = 0;
+  int offset = 0;
+  int64_t target_bank = -1;
+  uint64_t due = 0;
+  env.hook = [&](Env& e) {
+    if (e.out_row.valid && e.out_row.op == HBM_ROW_REFPB && target_bank < 0) {
+      target_bank = e.out_row.bank;
+      due = e.cycle + uint64_t(offset % 6);
+      seen++;
+    }
+    if (target_bank >= 0 && e.cycle == due) {
+      e.push(e.uniform() < 0.5, int(target_bank), 300 + seen, seen % 16);
+      target_bank = -1;
+      offset++;
+    }
+  };
+  env.run_until([&] { return seen >= 60; }, 200000, "60 REFpb commands");
+  env.hook = nullptr;
+  env.drain();
+  res.info = std::to_string(seen) + " REFpb followed up, closest REFpb to ACT " + std::to_string(env.gap_refpb_act);
+}
+
+void test_same_line_wrw(Env& env, Result& res) {
+  // W1, R and W2 to one line; R enqueued d cycles from W1's grant and W2 d cycles from R's grant
+  int aligned_w1 = 0;
+  int aligned_r = 0;
+  int rounds = 0;
+  const uint64_t never = UINT64_MAX;
+  for (int d = -1; d <= 2 && !env.failed; d++) {
+    for (int repeat = 0; repeat < 6 && !env.failed; repeat++) {
+      int bank = (3 * rounds) % 16;
+      int row = 40 + rounds;
+      int col = rounds % 16;
+      rounds++;
+      env.rd_block = true;
+      env.wr_block = true;
+      env.push(true, bank, row, col);
+      int phase = 0;
+      int cand_seen = 0;
+      uint64_t g1 = never, g2 = never, r_at = never, w2_at = never, w1_issue = never;
+      uint64_t read_ready = uint64_t(env.timing.wl + 2 + env.timing.wtr_l + 2);
+      env.hook = [&](Env& e) {
+        uint64_t n = e.cycle;
+        if (e.issued && e.issued->write && w1_issue == never) w1_issue = n;
+        if (n == r_at) e.push(false, bank, row, col);
+        if (n == w2_at) e.push(true, bank, row, col);
+        if (e.issued && g1 != never && n == g1 + 1 && e.issued->write) aligned_w1++;
+        if (e.issued && g2 != never && n == g2 + 1 && !e.issued->write) aligned_r++;
+        if (phase == 0 && e.out_wr_cand && ++cand_seen >= 2) {
+          e.wr_oneshot = true;
+          g1 = n + 1;
+          r_at = g1 + d;
+          if (n == r_at) e.push(false, bank, row, col);
+          phase = 1;
+        } else if (phase == 1 && n > g1 && n >= r_at) {
+          e.wr_block = false;
+          phase = 2;
+        } else if (phase == 2 && e.out_rd_cand && w1_issue != never && n >= w1_issue + read_ready) {
+          e.rd_oneshot = true;
+          g2 = n + 1;
+          w2_at = g2 + d;
+          if (n == w2_at) e.push(true, bank, row, col);
+          phase = 3;
+        } else if (phase == 3 && n > g2 && n >= w2_at) {
+          e.rd_block = false;
+          phase = 4;
+        }
+      };
+      env.run_until([&] { return phase == 4; }, 5000, "the W1, R, W2 grant sequence");
+      env.hook = nullptr;
+      if (!env.drain()) return;
+    }
+  }
+  // random same-line traffic with enqueue bursts
+  RandomTraffic lines;
+  lines.banks = {1, 2};
+  lines.lines = 3;
+  lines.write_frac = 0.5;
+  env.traffic = lines;
+  env.enq_prob = 0.9;
+  env.withhold_prob = 0.3;
+  env.run(6000);
+  env.drain();
+  res.info = std::to_string(rounds) + " rounds, " + std::to_string(aligned_w1) + " W1 and " +
+             std::to_string(aligned_r) + " R issued on the sweep grant";
+}
+
+void test_rowhit_refresh_hot(Env& env, Result& res) {
+  // a row-hit stream on bank 0 while the others idle, at the hot rate
+  env.temp_fn = [](uint64_t) { return uint8_t(255); };
+  RandomTraffic hits;
+  hits.banks = {0};
+  hits.rows_per_bank = 1;
+  hits.write_frac = 0.3;
+  env.traffic = hits;
+  env.enq_prob = 1.0;
+  int min_owed = 0, max_owed = 0;
+  uint64_t bank0_refresh = 0;
+  env.hook = [&](Env& e) {
+    for (int b = 0; b < 16; b++) {
+      min_owed = std::min(min_owed, e.model().owed(b));
+      max_owed = std::max(max_owed, e.model().owed(b));
+    }
+    if (e.out_row.valid && (e.out_row.op == HBM_ROW_REFAB || (e.out_row.op == HBM_ROW_REFPB && e.out_row.bank == 0)))
+      bank0_refresh++;
+  };
+  env.run_until([&] { return env.ticks >= 40; }, 40 * 790 + 2000, "40 hot ticks");
+  env.hook = nullptr;
+  env.drain();
+  if (!env.failed && !env.hot()) env.fail("stack never became hot");
+  if (!env.failed && bank0_refresh == 0) env.fail("bank 0 never refreshed under the row-hit stream");
+  res.info = "owed " + std::to_string(min_owed) + ".." + std::to_string(max_owed) + ", bank 0 refreshed " +
+             std::to_string(bank0_refresh) + " times";
+}
+
+void test_hot_at_postpone_limit(Env& env, Result& res) {
+  // Grants held off keep a request queued on every bank the queue can cover, so no bank is idle and
+  // every one of them reaches its postponement limit at the same tick. The stack turns hot at an
+  // offset from that tick.
+  env.trefi = 800;
+  int limit = env.sched.postpone_limit;
+  std::string reached;
+  for (int offset = -2; offset <= 2 && !env.failed; offset++) {
+    // queue the requests while the PHY is not ready, so no bank is pulled in first
+    bool phy = false;
+    env.phy_fn = [&](uint64_t) { return phy; };
+    env.start();
+    uint64_t hot_from = UINT64_MAX;
+    env.temp_fn = [&](uint64_t n) { return uint8_t(n >= hot_from ? 255 : 100); };
+    env.traffic = nullptr;
+    env.rd_block = true;
+    env.wr_block = true;
+    int busy_banks = std::min(env.queue_depth, 16);
+    for (int b = 0; b < busy_banks; b++) env.push(b % 2 == 1, b, 900 + b, b);
+    if (!env.run(uint64_t(busy_banks + 4))) return;
+    phy = true;
+
+    uint64_t first = env.ticks;
+    if (!env.run_until([&] { return env.ticks >= first + uint64_t(limit - 1); }, uint64_t(limit) * 810,
+                       "the ticks before the limit"))
+      return;
+    uint64_t limit_tick = env.cycle + uint64_t(env.trefi - 1 - env.tick_counter());
+    uint64_t hot_cycle = limit_tick + offset;
+    hot_from = hot_cycle - 3;
+    if (!env.run_until([&] { return env.cycle > limit_tick + 1; }, 2000, "the limit tick")) return;
+
+    int at_limit = 0;
+    for (int b = 0; b < busy_banks; b++) at_limit += env.model().owed(b) >= limit - (offset <= 0 ? 1 : 0);
+    if (at_limit != busy_banks) {
+      env.fail(std::to_string(busy_banks - at_limit) + " busy banks below the limit at the hot start (offset " +
+               std::to_string(offset) + ", bank 0 owes " + std::to_string(env.model().owed(0)) + ")");
+      return;
+    }
+    if (!env.run_until([&] { return env.cycle > hot_cycle + 1; }, 100, "the hot flag")) return;
+    if (!env.hot()) {
+      env.fail("hot flag not set 3 cycles after the temperature step");
+      return;
+    }
+    reached += (reached.empty() ? "" : " ") + std::to_string(offset);
+
+    // traffic at the hot rate
+    env.rd_block = false;
+    env.wr_block = false;
+    RandomTraffic mix;
+    mix.banks = all_banks();
+    env.traffic = mix;
+    env.enq_prob = 0.6;
+    uint64_t hot_ticks = env.ticks;
+    env.run_until([&] { return env.ticks >= hot_ticks + 12; }, 12 * 410 + 1000, "12 hot ticks");
+    env.traffic = nullptr;
+    env.drain();
+    env.phy_fn = [](uint64_t) { return true; };
+  }
+  res.info = "hot offsets " + reached + " from the limit tick, " + std::to_string(env.cmd_refab) + " REFab in the last";
+}
+
+void test_queue_full(Env& env, Result& res) {
+  // fill the queue with grants held off, then release and refill at full rate
+  env.rd_block = true;
+  env.wr_block = true;
+  for (int i = 0; i < 3 * env.queue_depth; i++) env.push(i % 3 == 0, i % 16, 60 + i % 5, i % 16);
+  env.run(400);
+  if (env.failed) return;
+  if (env.credits() != 0) env.fail("router still holds credits with the queue full");
+  if (env.outstanding() != size_t(env.queue_depth)) env.fail("queue holds " + std::to_string(env.outstanding()));
+  if (env.credits_back != 0) env.fail("credit returned while nothing could issue");
+  if (env.failed) return;
+  env.rd_block = false;
+  env.wr_block = false;
+  env.drain();
+  RandomTraffic mix;
+  mix.banks = all_banks();
+  mix.hit_frac = 0.5;
+  env.traffic = mix;
+  env.enq_prob = 1.0;
+  env.run(8000);
+  env.drain();
+  res.info = std::to_string(env.enqueued) + " requests";
+}
+
+void test_age_cap_rowhit(Env& env, Result& res) {
+  // a row miss behind an endless row-hit stream to the same bank
+  env.sched.age_cap = 64;
+  env.direct_tick_fn = [](uint64_t) { return false; };
+  env.start();
+  env.push(false, 0, 100, 0);
+  env.push(false, 0, 200, 1);
+  RandomTraffic hits;
+  hits.banks = {0};
+  hits.rows_per_bank = 1;
+  hits.salt = 100;
+  hits.write_frac = 0.0;
+  env.traffic = [&](Env& e, Request& r) {
+    hits(e, r);
+    r.row = 100;
+    return true;
+  };
+  env.enq_prob = 1.0;
+  uint64_t victim_cycle = 0;
+  uint64_t hits_before = 0;
+  int64_t victim_wait = -1;
+  env.hook = [&](Env& e) {
+    if (!e.issued || victim_cycle) return;
+    if (e.issued->row == 200) {
+      victim_cycle = e.cycle;
+      victim_wait = e.issued_oldest_wait;
+    } else {
+      hits_before++;
+    }
+  };
+  env.run_until([&] { return victim_cycle != 0; }, 4000, "the row miss to issue");
+  env.hook = nullptr;
+  int bound = env.sched.age_cap + env.service_margin(false);
+  if (!env.failed && (victim_wait < 0 || victim_wait > bound))
+    env.fail("row miss waited " + std::to_string(victim_wait) + " cycles as the oldest, bound " + std::to_string(bound));
+  env.drain();
+  res.info = "row miss issued after " + std::to_string(victim_wait) + " cycles as the oldest and " +
+             std::to_string(hits_before) + " row hits";
+}
+
+void test_phy_gate(Env& env, Result& res) {
+  // requests queued while the PHY is not ready, then drops under traffic
+  bool phy = false;
+  env.phy_fn = [&](uint64_t) { return phy; };
+  env.start();
+  for (int i = 0; i < 12; i++) env.push(i % 2 == 0, i, 20, i);
+  env.run(600);
+  phy = true;
+  RandomTraffic mix;
+  mix.banks = all_banks();
+  env.traffic = mix;
+  env.enq_prob = 0.6;
+  for (int i = 0; i < 30 && !env.failed; i++) {
+    env.run(uint64_t(env.pick(20, 400)));
+    phy = false;
+    env.run(uint64_t(env.pick(1, 50)));
+    phy = true;
+  }
+  env.drain();
+  res.info = std::to_string(env.stall_cycles) + " cycles with phy_ready low";
+}
+
+void random_test(Env& env, Result& res, uint64_t cycles) {
+  env.run(cycles);
+  env.drain();
+  res.info = std::to_string(env.enqueued) + " requests, max wait " + std::to_string(env.max_wait) + " (" +
+             env.max_wait_what + "), max as oldest " + std::to_string(env.max_oldest_wait) + ", longest idle " +
+             std::to_string(env.max_idle_run) + ", " +
+             std::to_string(env.cmd_refpb) + " REFpb, " + std::to_string(env.cmd_refab) + " REFab";
+}
+
+void test_rand_mix(Env& env, Result& res) {
+  RandomTraffic mix;
+  mix.banks = all_banks();
+  mix.hit_frac = 0.3;
+  env.traffic = mix;
+  env.enq_prob = 0.5;
+  env.withhold_prob = 0.2;
+  random_test(env, res, 30000);
+}
+
+void test_rand_hits(Env& env, Result& res) {
+  env.temp_fn = [](uint64_t) { return uint8_t(250); };
+  RandomTraffic hits;
+  hits.banks = {2, 3, 9};
+  hits.rows_per_bank = 2;
+  hits.hit_frac = 0.6;
+  env.traffic = hits;
+  env.enq_prob = 0.8;
+  env.withhold_prob = 0.1;
+  random_test(env, res, 40000);
+}
+
+void test_rand_lines(Env& env, Result& res) {
+  RandomTraffic lines;
+  lines.banks = {0, 4, 5, 12};
+  lines.lines = 10;
+  lines.write_frac = 0.5;
+  env.traffic = lines;
+  env.enq_prob = 0.7;
+  env.withhold_prob = 0.3;
+  random_test(env, res, 30000);
+}
+
+void test_rand_backpressure(Env& env, Result& res) {
+  bool phy = true;
+  env.phy_fn = [&](uint64_t) { return phy; };
+  env.trefi = 400;
+  env.start();
+  RandomTraffic mix;
+  mix.banks = all_banks();
+  mix.hit_frac = 0.4;
+  env.traffic = mix;
+  env.enq_prob = 0.6;
+  env.withhold_prob = 0.45;
+  env.withhold_max_run = 6;
+  env.near_full_prob = 0.1;
+  env.foreign_pool_max = 10;
+  env.hook = [&](Env& e) {
+    if (phy && e.uniform() < 0.002) phy = false;
+    else if (!phy && e.uniform() < 0.02) phy = true;
+  };
+  random_test(env, res, 30000);
+}
+
+void test_rand_writes(Env& env, Result& res) {
+  RandomTraffic writes;
+  writes.banks = all_banks();
+  writes.hit_frac = 0.3;
+  writes.write_frac = 0.75;
+  env.traffic = writes;
+  env.enq_prob = 0.7;
+  env.foreign_pool_max = 12;
+  env.withhold_prob = 0.2;
+  random_test(env, res, 30000);
+}
+
+void test_near_full_reads(Env& env, Result& res) {
+  RandomTraffic reads;
+  reads.banks = all_banks();
+  reads.write_frac = 0.0;
+  env.traffic = reads;
+  env.enq_prob = 0.3;
+  env.near_full_prob = 1.0;
+  random_test(env, res, 10000);
+}
+
+void test_near_full_war(Env& env, Result& res) {
+  // pool_near_full held high while the only queued writes wait on older same-line reads
+  env.near_full_prob = 1.0;
+  int rounds = 0;
+  for (int i = 0; i < 20 && !env.failed; i++) {
+    int bank = i % 16;
+    int row = 2000 + i;
+    env.push(false, bank, row, 3);
+    env.push(true, bank, row, 3);
+    env.push(false, (bank + 5) % 16, row, 4);
+    env.push(false, (bank + 9) % 16, row, 5);
+    if (!env.drain()) return;
+    rounds++;
+  }
+  res.info = std::to_string(rounds) + " rounds, longest idle " + std::to_string(env.max_idle_run);
+}
+
+void test_load_hot(Env& env, Result& res) {
+  // the per-PC load of the bandwidth target, uniformly random lines, refresh at the hot rate
+  env.temp_fn = [](uint64_t) { return uint8_t(255); };
+  RandomTraffic uniform_lines;
+  uniform_lines.banks = all_banks();
+  uniform_lines.rows_per_bank = 32768;
+  env.traffic = uniform_lines;
+  env.open_loop = true;
+  env.enq_prob = 0.13;
+  env.withhold_prob = 0.2;
+  env.run(40000);
+  size_t backlog = env.max_backlog;
+  size_t end_backlog = env.backlog();
+  env.open_loop = false;
+  env.drain();
+  std::vector<uint32_t> waits = env.read_waits;
+  std::sort(waits.begin(), waits.end());
+  uint64_t sum = 0;
+  for (uint32_t w : waits) sum += w;
+  // One forced refresh stops the PC for about tRFCpb + tRFCab + tRP + tRAS, so that many arrivals may queue up.
+  const HbmTiming& t = env.timing;
+  size_t allowed = size_t(0.13 * (t.rfcpb + t.rfcab + t.rp + t.ras + 16)) + size_t(2 * env.queue_depth);
+  if (!env.failed && end_backlog > size_t(2 * env.queue_depth))
+    env.fail("router backlog still " + std::to_string(end_backlog) + " after 40000 cycles at 0.13 lines per cycle");
+  if (!env.failed && backlog > allowed)
+    env.fail("router backlog reached " + std::to_string(backlog) + ", bound " + std::to_string(allowed));
+  char text[160];
+  std::snprintf(text, sizeof text, "%llu requests, max backlog %zu, read wait mean %.1f p99 %u cycles",
+                (unsigned long long)env.enqueued, backlog, waits.empty() ? 0.0 : double(sum) / waits.size(),
+                waits.empty() ? 0u : waits[waits.size() * 99 / 100]);
+  res.info = text;
+}
+
+void test_rand_bursts(Env& env, Result& res) {
+  // bursts at full rate with idle gaps in which idle banks can be refreshed
+  env.trefi = 500;
+  env.start();
+  RandomTraffic mix;
+  mix.banks = all_banks();
+  mix.hit_frac = 0.4;
+  env.traffic = mix;
+  uint64_t phase_end = 0;
+  bool busy = false;
+  env.hook = [&](Env& e) {
+    if (e.cycle < phase_end) return;
+    busy = !busy;
+    phase_end = e.cycle + uint64_t(busy ? e.pick(50, 400) : e.pick(100, 1500));
+    e.enq_prob = busy ? 1.0 : 0.0;
+  };
+  random_test(env, res, 40000);
+}
+
+void test_rand_timing(Env& env, Result& res) {
+  HbmTiming& t = env.timing;
+  t.rcd = env.pick(2, 16);
+  t.rp = env.pick(2, 16);
+  t.ras = env.pick(4, 30);
+  t.rc = env.pick(t.ras + t.rp, t.ras + t.rp + 10);
+  t.rrd_s = env.pick(1, 4);
+  t.rrd_l = env.pick(t.rrd_s, 6);
+  t.faw = env.pick(4 * t.rrd_s, 30);
+  t.ccd_s = env.pick(2, 3);
+  t.ccd_l = env.pick(t.ccd_s, 6);
+  t.wtr_s = env.pick(1, 6);
+  t.wtr_l = env.pick(t.wtr_s, 10);
+  t.rtw = env.pick(3, 12);
+  t.wr = env.pick(3, 16);
+  t.rtp = env.pick(2, 8);
+  t.rfcpb = env.pick(20, 120);
+  t.rfcab = env.pick(t.rfcpb, 300);
+  t.rrefd = env.pick(2, 10);
+  env.trefi = env.pick(std::max(600, 2 * (t.rfcab + 60)), 2000);
+  env.sched.postpone_limit = env.pick(2, 8);
+  env.sched.pullin_limit = env.pick(2, 8);
+  env.sched.age_cap = env.pick(32, 1000);
+  env.start();
+  env.sched.write_high = env.pick(2, env.queue_depth);
+  env.sched.write_low = env.pick(0, env.sched.write_high - 1);
+  env.start();
+  RandomTraffic mix;
+  mix.banks = all_banks();
+  mix.hit_frac = 0.3;
+  env.traffic = mix;
+  env.enq_prob = 0.5;
+  env.withhold_prob = 0.2;
+  random_test(env, res, 30000);
+  res.info += ", trefi " + std::to_string(env.trefi) + ", limits " + std::to_string(env.sched.postpone_limit) + "/" +
+              std::to_string(env.sched.pullin_limit);
+}
+
+void test_rand_thermal(Env& env, Result& res) {
+  env.trefi = 600;
+  env.start();
+  int temperature = 180;
+  env.temp_fn = [&](uint64_t) { return uint8_t(temperature); };
+  env.hook = [&](Env& e) {
+    if (e.uniform() < 0.01) temperature = std::max(150, std::min(230, temperature + e.pick(-3, 3)));
+  };
+  RandomTraffic mix;
+  mix.banks = all_banks();
+  mix.hit_frac = 0.5;
+  env.traffic = mix;
+  env.enq_prob = 0.5;
+  random_test(env, res, 40000);
+}
+
+void test_rand_reset(Env& env, Result& res) {
+  RandomTraffic mix;
+  mix.banks = all_banks();
+  mix.hit_frac = 0.3;
+  env.traffic = mix;
+  env.enq_prob = 0.6;
+  env.withhold_prob = 0.2;
+  for (int i = 0; i < 4 && !env.failed; i++) {
+    env.run(uint64_t(env.pick(2000, 6000)));
+    if (env.failed) break;
+    env.reset_now(env.pick(1, 4));
+  }
+  random_test(env, res, 5000);
+  res.info += ", " + std::to_string(env.resets) + " resets";
+}
+
+struct TestCase {
+  const char* name;
+  TestFn fn;
+};
+
+// The DUT is programmed looser than the model on one rule at a time, so the model or the bench must flag it.
+struct Skew {
+  const char* rule;
+  std::function<void(HbmTiming&, SchedConfig&)> apply;
+  std::function<void(HbmTiming&)> model;
+  const char* bench_text;  // a bench check that may see it before the model does
+};
+
+std::vector<Skew> skews() {
+  auto shorter = [](int HbmTiming::*field, int by) {
+    return [field, by](HbmTiming& t, SchedConfig&) { t.*field = std::max(1, t.*field - by); };
+  };
+  return {
+      {"tRCD", shorter(&HbmTiming::rcd, 3), nullptr, nullptr},
+      {"tRP", shorter(&HbmTiming::rp, 3), nullptr, nullptr},
+      {"tRAS", shorter(&HbmTiming::ras, 6), [](HbmTiming& t) { t.ras = 24; t.rc = 26; }, nullptr},
+      {"tRC", shorter(&HbmTiming::rc, 10), [](HbmTiming& t) { t.rc = 34; }, nullptr},
+      {"tRRD_S", shorter(&HbmTiming::rrd_s, 3), [](HbmTiming& t) { t.rrd_s = 4; t.rrd_l = 6; t.faw = 16; }, nullptr},
+      {"tRRD_L", shorter(&HbmTiming::rrd_l, 4), [](HbmTiming& t) { t.rrd_l = 6; }, nullptr},
+      {"tFAW", shorter(&HbmTiming::faw, 12), [](HbmTiming& t) { t.faw = 20; }, nullptr},
+      {"tCCD_S", shorter(&HbmTiming::ccd_s, 2), [](HbmTiming& t) { t.ccd_s = 4; t.ccd_l = 5; }, nullptr},
+      {"tCCD_L", shorter(&HbmTiming::ccd_l, 3), [](HbmTiming& t) { t.ccd_l = 6; }, nullptr},
+      {"tWTR_S", shorter(&HbmTiming::wtr_s, 4), [](HbmTiming& t) { t.wtr_s = 6; t.wtr_l = 8; }, nullptr},
+      {"tWTR_L", shorter(&HbmTiming::wtr_l, 4), [](HbmTiming& t) { t.wtr_l = 8; }, nullptr},
+      {"tRTW", shorter(&HbmTiming::rtw, 4), [](HbmTiming& t) { t.rtw = 10; }, nullptr},
+      {"tWR", shorter(&HbmTiming::wr, 4), nullptr, nullptr},
+      {"tRTP", shorter(&HbmTiming::rtp, 3), [](HbmTiming& t) { t.rtp = 8; }, nullptr},
+      {"tRFCpb", shorter(&HbmTiming::rfcpb, 20), nullptr, nullptr},
+      {"tRFCab", shorter(&HbmTiming::rfcab, 40), [](HbmTiming& t) { t.rrefd = 255; }, nullptr},
+      {"tRREFD", shorter(&HbmTiming::rrefd, 3), [](HbmTiming& t) { t.rrefd = 8; }, nullptr},
+      {"postpone", [](HbmTiming&, SchedConfig& c) { c.postpone_limit += 3; }, [](HbmTiming& t) { t.rrefd = 255; }, nullptr},
+      {"pullin", [](HbmTiming&, SchedConfig& c) { c.pullin_limit += 3; }, nullptr, "one short of the pull-in limit"},
+  };
+}
+
+void test_register_sensitivity(Env& env, Result& res, const std::vector<std::string>& plusargs) {
+  std::string silent;
+  int caught = 0;
+  std::vector<Skew> list = skews();
+  for (const Skew& skew : list) {
+    Env inner(std::string("sched_register_sensitivity_") + skew.rule, plusargs);
+    if (skew.model) skew.model(inner.timing);
+    inner.dut_skew = skew.apply;
+    inner.trefi = 600;
+    inner.start();
+    inner.temp_fn = [](uint64_t) { return uint8_t(255); };
+    RandomTraffic mix;
+    mix.banks = all_banks();
+    mix.hit_frac = 0.4;
+    mix.rows_per_bank = 3;
+    uint64_t phase_end = 0;
+    bool busy = false;
+    inner.hook = [&](Env& e) {
+      if (e.cycle < phase_end) return;
+      busy = !busy;
+      phase_end = e.cycle + uint64_t(busy ? e.pick(200, 2000) : e.pick(100, 1500));
+      e.enq_prob = busy ? 0.8 : 0.0;
+    };
+    inner.traffic = mix;
+    inner.run(30000);
+    inner.finish();
+    bool hit = inner.model().rule_count(skew.rule) > 0 ||
+               (skew.bench_text && inner.why.find(skew.bench_text) != std::string::npos);
+    if (hit) {
+      caught++;
+    } else {
+      silent += std::string(silent.empty() ? "" : ", ") + skew.rule;
+    }
+  }
+  if (!silent.empty()) env.fail("DUT programmed past the model on " + silent + " and nothing was flagged");
+  res.info = std::to_string(caught) + " of " + std::to_string(list.size()) + " skewed rules flagged";
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::vector<TestCase> tests = {
+      {"sched_twr_pre", test_twr_pre},
+      {"sched_refpb_act", test_refpb_act},
+      {"sched_same_line_wrw", test_same_line_wrw},
+      {"sched_rowhit_refresh_hot", test_rowhit_refresh_hot},
+      {"sched_hot_at_postpone_limit", test_hot_at_postpone_limit},
+      {"sched_queue_full", test_queue_full},
+      {"sched_age_cap_rowhit", test_age_cap_rowhit},
+      {"sched_phy_gate", test_phy_gate},
+      {"sched_rand_mix_a", test_rand_mix},
+      {"sched_rand_hits_b", test_rand_hits},
+      {"sched_rand_lines_c", test_rand_lines},
+      {"sched_rand_backpressure_d", test_rand_backpressure},
+      {"sched_rand_timing_e", test_rand_timing},
+      {"sched_rand_thermal_f", test_rand_thermal},
+      {"sched_rand_reset_g", test_rand_reset},
+      {"sched_rand_writes_h", test_rand_writes},
+      {"sched_rand_bursts_i", test_rand_bursts},
+      {"sched_near_full_reads", test_near_full_reads},
+      {"sched_load_hot", test_load_hot},
+      {"sched_near_full_war", test_near_full_war},
+  };
+
+  std::string only;
+  std::string build = "sched";
+  std::string seed_suffix;  // a soak seed on top of the named one
+  std::vector<std::string> plusargs;
+
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    if (a.rfind("--test=", 0) == 0) {
+      only = a.substr(7);
+    } else if (a.rfind("--seed=", 0) == 0) {
+      seed_suffix = "#" + a.substr(7);
+    } else if (a.rfind("--build=", 0) == 0) {
+      build = a.substr(8);
+    } else if (a.rfind("+", 0) == 0) {
+      plusargs.push_back(a);
+    }
+  }
+
+  tests.push_back({"sched_register_sensitivity",
+                   [&plusargs](Env& env, Result& res) { test_register_sensitivity(env, res, plusargs); }});
+
+  int passed = 0;
+  int failed = 0;
+  for (const TestCase& test : tests) {
+    if (!only.empty() && only != test.name) continue;
+    Env env(test.name + seed_suffix, plusargs);
+    env.start();
+    Result res;
+    test.fn(env, res);
+    env.finish();
+    if (env.failed) {
+      std::printf("FAIL %s %s: %s\n", build.c_str(), test.name, env.why.c_str());
+      failed++;
+    } else {
+      std::printf("PASS %s %s: %llu cycles, %s\n", build.c_str(), test.name, (unsigned long long)env.cycle,
+                  res.info.c_str());
+      passed++;
+    }
+    std::fflush(stdout);
+  }
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
