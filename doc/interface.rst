@@ -364,6 +364,11 @@ through a free slot. The 64 entries of a region that lives wholly on one stack f
 its budget on that stack must be above 64 for any bucket to move. In the small build, which has one
 stack, every migration moves buckets between slots of that stack in this way.
 
+MIG_STATUS busy reads 1 from the cycle after an accepted MIG_CTRL write, and STAGING, MIG_REGION and
+MIG_CTRL writes are refused from then on. The start check reads the 64 entries one per cycle, so a
+refused start keeps busy set for about 70 cycles. The result code in MIG_STATUS[2:1] and INT_STATUS
+bit 2 are valid once busy has cleared, so software polls busy.
+
 The engine copies the moving buckets one at a time, lowest index first, and each bucket line by line
 from offset 0 upwards, at a rate set by MIG_RATE. It holds host requests to the lines being copied.
 When the last bucket is done, the staging table becomes the region's current table in one cycle, the

@@ -102,6 +102,8 @@ module hbc_regs
   logic              [              3:0]                    int_enable_q;
   logic              [              3:0]                    int_status_q;
   logic                                                     sw_mig_start_q;
+  logic                                                     start_pending_q;  // start accepted, engine not busy yet
+  logic                                                     mig_busy_seen;
   logic                                                     irq_q;
   logic              [             31:0]                    read_data_q;
 
@@ -162,7 +164,7 @@ module hbc_regs
       REG_MIG_RATE:       read_value = {12'd0, burst_q, 6'd0, rate_q};
       REG_THERM_STATUS:   read_value = {8'd0, temp_field, 6'd0, hot_field};
       REG_MIG_CTRL:       read_value = '0;
-      REG_MIG_STATUS:     read_value = {18'd0, mig_bucket, 5'd0, mig_err_code, mig_busy};
+      REG_MIG_STATUS:     read_value = {18'd0, mig_bucket, 5'd0, mig_err_code, mig_busy_seen};
       REG_MIG_PTR:        read_value = 32'(mig_ptr);
       REG_MIG_REGION:     read_value = 32'(mig_region_q);
       REG_ERR_STATUS:     read_value = {23'd0, err_status[3], 5'd0, err_status[2:0]};
@@ -314,9 +316,12 @@ module hbc_regs
   end
 
   assign any_phy_ready = |phy_ready;
-  assign config_locked = mig_busy || auto_enable_q;
+  // The engine raises busy two cycles after an accepted start. Until then the start counts as
+  // busy, so a STAGING or region write in that gap is refused and MIG_STATUS never reads idle.
+  assign mig_busy_seen = mig_busy || start_pending_q;
+  assign config_locked = mig_busy_seen || auto_enable_q;
   assign wr_region_enabled = region_q[decode_q.region].enable;
-  assign wr_region_migrating = mig_busy && (decode_q.region == mig_region_q);
+  assign wr_region_migrating = mig_busy_seen && (decode_q.region == mig_region_q);
 
   always_comb begin
     case (decode_q.sel)
@@ -439,10 +444,16 @@ module hbc_regs
   // MIGRATION CONTROL
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mig_region_q   <= '0;
-      sw_mig_start_q <= 1'b0;
+      mig_region_q    <= '0;
+      sw_mig_start_q  <= 1'b0;
+      start_pending_q <= 1'b0;
     end else begin
       sw_mig_start_q <= write_accept && (decode_q.sel == REG_MIG_CTRL) && apb_pwdata[0];
+      if (write_accept && (decode_q.sel == REG_MIG_CTRL) && apb_pwdata[0]) begin
+        start_pending_q <= 1'b1;
+      end else if (mig_busy) begin
+        start_pending_q <= 1'b0;
+      end
       if (write_accept && (decode_q.sel == REG_MIG_REGION)) begin
         mig_region_q <= apb_pwdata[REGION_W-1:0];
       end

@@ -790,6 +790,13 @@ static void test_mig_ctrl() {
   check(g_top->sw_mig_start == 1, "sw_mig_start after accepted start");
   tick();
   check(g_top->sw_mig_start == 0, "sw_mig_start is one cycle");
+  check((read_ok(HBC_MIG_STATUS) & 1) == 1, "MIG_STATUS busy before the engine raises busy");
+  check(apb_write(HBC_STAGING(0), 0), "STAGING refused before the engine raises busy");
+  g_top->mig_busy = 1;
+  tick();
+  g_top->mig_busy = 0;
+  tick();
+  check((read_ok(HBC_MIG_STATUS) & 1) == 0, "MIG_STATUS idle once the engine is idle");
   write_ok(HBC_MIG_CTRL, 0);
   g_top->eval();
   check(g_top->sw_mig_start == 0, "no sw_mig_start for a zero write");
