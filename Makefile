@@ -41,10 +41,11 @@ synth-pc:
 	bash syn/synth_pc.sh $(BUILD_DIR)/synth_pc
 
 synth:
-	bash syn/synth_top.sh $(BUILD_DIR)/synth_top
+	bash syn/synth_all.sh $(BUILD_DIR)/synth
 
 # PROTOCOL MODELS
 model:
+	@command -v rumur >/dev/null || (apt-get update -qq && apt-get install -y -qq rumur)
 	bash model/run.sh $(BUILD_DIR)/model
 
 clean:

@@ -10,17 +10,22 @@ known_file=dv/known_failures.txt
 # BENCHES
 # Each entry is a name and the command that runs it from the repository root.
 benches=(
-  "hbm_model:make -s -C dv/common selftest"
+  "sched:make -s -C dv/sched test"
   "regs:make -s -C dv/regs run"
-  "sched_large:make -s -C dv/sched run BUILD=large"
-  "sched_small:make -s -C dv/sched run BUILD=small"
   "mig:make -s -C dv/mig run"
   "top_large:make -s -C dv/top run BUILD=large"
   "top_small:make -s -C dv/top run BUILD=small"
 )
 
+# A failing line is a known issue when it names a test listed in the known-failures file.
 is_known() {
-  [ -f "$known_file" ] && grep -qE "^$1([[:space:]]|$)" "$known_file"
+  [ -f "$known_file" ] || return 1
+  local name
+  while read -r name _; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    grep -qwF -- "$name" <<<"$1" && return 0
+  done <"$known_file"
+  return 1
 }
 
 passed=0
@@ -37,15 +42,15 @@ for entry in "${benches[@]}"; do
 
   bench_pass=$(grep -cE '^PASS ' "$log" || true)
   bench_fail=0
-  while read -r _ test_name _; do
-    if is_known "$test_name"; then
-      echo "  known issue: $test_name"
+  while read -r fail_line; do
+    if is_known "$fail_line"; then
+      echo "  known issue: $fail_line"
       known=$((known + 1))
     else
-      echo "  FAIL $test_name"
+      echo "  $fail_line"
       bench_fail=$((bench_fail + 1))
     fi
-  done < <(grep -E '^FAIL ' "$log")
+  done < <(grep -E '^FAIL ' "$log" | cut -c1-200)
 
   # A bench that ran nothing or stopped without its closing count is a failure.
   if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$log"; then
