@@ -1,0 +1,623 @@
+#include "tlm.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+
+namespace {
+
+const uint64_t kNone = ~uint64_t(0);
+
+uint64_t field(uint32_t value, int low, int width) { return (value >> low) & ((uint64_t(1) << width) - 1); }
+
+int region_of_addr(uint32_t addr, int& index, int& stack, bool& is_stack_base) {
+  // returns register slot within REGION block: 0 base, 1 cfg, 2 stack base, 3 share
+  uint32_t offset = addr - 0x1000;
+  index = int(offset / 0x20);
+  uint32_t inner = offset % 0x20;
+  stack = 0;
+  is_stack_base = false;
+  if (inner == 0) return 0;
+  if (inner == 4) return 1;
+  stack = int((inner - 8) / 8);
+  is_stack_base = ((inner - 8) % 8) == 0;
+  return is_stack_base ? 2 : 3;
+}
+
+}  // namespace
+
+std::string tlm_hex_line(const uint8_t* data) {
+  std::string text;
+  char digits[4];
+  for (int i = 63; i >= 0; i--) {
+    std::snprintf(digits, sizeof digits, "%02x", data[i]);
+    text += digits;
+    if (i % 8 == 0 && i) text += '_';
+  }
+  return text;
+}
+
+// CONFIG
+bool TlmConfig::legal(int port, uint64_t addr) const {
+  const TlmExtent& e = extent[port][(addr >> 28) & (kHostGranules - 1)];
+  if (!e.valid) return false;
+  const TlmOwner& o = owner[e.granule & (kDevGranules - 1)];
+  return o.valid && o.port == port;
+}
+
+uint64_t TlmConfig::device_line(int port, uint64_t addr) const {
+  const TlmExtent& e = extent[port][(addr >> 28) & (kHostGranules - 1)];
+  return (uint64_t(e.granule) << kGranLineW) | ((addr >> 6) & ((uint64_t(1) << kGranLineW) - 1));
+}
+
+int TlmConfig::region_of(uint64_t line) const {
+  for (int r = 0; r < kNumRegions; r++) {
+    const TlmRegion& reg = region[r];
+    if (!reg.enable) continue;
+    uint64_t mask = (uint64_t(1) << reg.size_log2) - 1;
+    if ((line & ~mask) == reg.base) return r;
+  }
+  return -1;
+}
+
+bool TlmConfig::in_region(uint64_t line) const { return region_of(line) >= 0; }
+
+// REGISTER MODEL
+void RegModel::reset() {
+  cfg = TlmConfig();
+  prev_cfg = cfg;
+  ctrl = 1;
+  const uint32_t timing_reset[17] = {6, 6, 14, 20, 2, 3, 8, 2, 3, 2, 4, 6, 7, 3, 64, 140, 4};
+  std::memcpy(timing, timing_reset, sizeof timing);
+  trefi = 1560;
+  ref_limits = 8 | (8 << 8);
+  sched_ctrl = uint32_t(kQueueDepth / 2) | (uint32_t(kQueueDepth / 8) << 8) | (256u << 16);
+  therm_ctrl = 192 | (16 << 8);
+  rebal_ctrl = 4 | (16 << 8);
+  rebal_interval = 4096;
+  mig_rate = 25 | (4 << 16);
+  int_enable = 0;
+  mig_busy = 0;
+  config_change_cycle = kNone;
+  region_changed = false;
+}
+
+RegModel::Kind RegModel::kind(uint32_t addr) const {
+  if (addr & 3) return REG_NONE;
+  if (addr == 0x000 || addr == 0x004) return REG_RO;
+  if (addr == 0x010) return REG_RW;
+  if (addr >= 0x100 && addr <= 0x140) return REG_RW_STAR;
+  if (addr >= 0x180 && addr <= 0x188) return REG_RW_STAR;
+  if (addr >= 0x200 && addr <= 0x20C) return REG_RW;
+  if (addr == 0x210) return REG_RO;
+  if (addr == 0x300) return REG_WO;
+  if (addr == 0x304 || addr == 0x308) return REG_RO;
+  if (addr == 0x30C) return REG_RW;
+  if (addr == 0x400 || addr == 0x414) return REG_W1C;
+  if (addr >= 0x404 && addr <= 0x40C) return REG_RO;
+  if (addr == 0x410) return REG_RW;
+  if (addr >= 0x500 && addr < 0x520) return int((addr - 0x500) / 8) < kNumPorts ? REG_RO : REG_NONE;
+  if (addr == 0x520 || addr == 0x524 || addr == 0x538) return REG_RO;
+  if (addr >= 0x528 && addr < 0x538) return int((addr - 0x528) / 8) < kNumStacks ? REG_RO : REG_NONE;
+  if (addr >= 0x1000 && addr < 0x1000 + 0x20 * kNumRegions) {
+    int index, stack;
+    bool is_base;
+    int slot = region_of_addr(addr, index, stack, is_base);
+    if (slot >= 2 && stack >= kNumStacks) return REG_NONE;
+    return REG_RW;
+  }
+  if (addr >= 0x2000 && addr < 0x2000 + 0x100u * kNumPorts) return REG_RW;
+  if (addr >= 0x3000 && addr < 0x3000 + 4u * kDevGranules) return REG_RW;
+  if (addr >= 0x4000 && addr < 0x4000 + 0x100u * kNumRegions) return REG_RW;
+  if (addr >= 0x4800 && addr < 0x4800 + 4u * kTableEntries) return REG_RW;
+  return REG_NONE;
+}
+
+bool RegModel::mapped(uint32_t addr) const { return kind(addr) != REG_NONE; }
+
+bool RegModel::write(uint32_t addr, uint32_t data, bool& known, uint64_t cycle) {
+  known = true;
+  Kind k = kind(addr);
+  if (k == REG_NONE || k == REG_RO) return true;
+  if (addr >= 0x1000) {
+    prev_cfg = cfg;
+    config_change_cycle = cycle;
+  }
+  if (k == REG_RW_STAR && phy_ready_any) return true;
+
+  if (addr == 0x010) {
+    ctrl = data & 3;
+  } else if (addr >= 0x100 && addr <= 0x140) {
+    int index = int((addr - 0x100) / 4);
+    timing[index] = data & ((index == 14 || index == 15) ? 0x3FF : 0xFF);
+  } else if (addr == 0x180) {
+    trefi = data & 0xFFFF;
+  } else if (addr == 0x184) {
+    ref_limits = data & 0xF0F;
+  } else if (addr == 0x188) {
+    sched_ctrl = data & 0x03FF1F1F;
+  } else if (addr == 0x200) {
+    therm_ctrl = data & 0xFFFF;
+  } else if (addr == 0x204) {
+    rebal_ctrl = data & 0x7F7F;
+  } else if (addr == 0x208) {
+    rebal_interval = data & 0xFFFFFF;
+  } else if (addr == 0x20C) {
+    mig_rate = data & 0xF03FF;
+  } else if (addr == 0x300) {
+    if (data & 1) {
+      if (auto_mode()) return true;
+      if (mig_busy == 2) known = false;
+      if (mig_busy == 1) return true;
+    }
+  } else if (addr == 0x30C) {
+    if (auto_mode()) return true;
+    if (mig_busy == 2) known = false;
+    if (mig_busy == 1) return true;
+    cfg.mig_region = int(data & 7);
+  } else if (addr == 0x410) {
+    int_enable = data & 0xF;
+  } else if (k == REG_W1C) {
+    // status clears are applied by the tests, which know what they cleared
+  } else if (addr >= 0x1000 && addr < 0x1100) {
+    int index, stack;
+    bool is_base;
+    int slot = region_of_addr(addr, index, stack, is_base);
+    TlmRegion& reg = cfg.region[index];
+    if (slot == 1) {
+      bool enable = data & 1;
+      int size = int(field(data, 8, 5));
+      if (index == cfg.mig_region && mig_busy != 0) {
+        if (mig_busy == 1) return true;
+        known = false;
+      }
+      // Disabling keeps the size, whatever the write's size field holds.
+      if (reg.enable) {
+        if (enable) return true;
+        size = reg.size_log2;
+      } else if (enable) {
+        if (size < kRegionMinLog2 || size > kDevLineW) return true;
+        if (reg.base & ((uint64_t(1) << size) - 1)) return true;
+      }
+      if (reg.enable != enable) region_changed = true;
+      reg.enable = enable;
+      reg.size_log2 = size;
+    } else {
+      if (reg.enable) return true;
+      if (slot == 0) {
+        reg.base = data & ((uint64_t(1) << kDevLineW) - 1);
+      } else if (slot == 2) {
+        cfg.region_stack[index][stack].base = data & ((uint64_t(1) << kStackLineW) - 1);
+      } else {
+        cfg.region_stack[index][stack].budget = int(field(data, 0, 8));
+        cfg.region_stack[index][stack].home = int(field(data, 8, 7));
+      }
+    }
+  } else if (addr >= 0x2000 && addr < 0x3000) {
+    int port = int((addr - 0x2000) / 0x100);
+    int granule = int(((addr - 0x2000) % 0x100) / 4);
+    cfg.extent[port][granule].valid = (data >> 31) & 1;
+    cfg.extent[port][granule].granule = int(field(data, 0, kDevGranW));
+  } else if (addr >= 0x3000 && addr < 0x4000) {
+    int granule = int((addr - 0x3000) / 4);
+    cfg.owner[granule].valid = (data >> 31) & 1;
+    cfg.owner[granule].port = int(field(data, 0, kPortW));
+  } else if (addr >= 0x4000 && addr < 0x4800) {
+    int region = int((addr - 0x4000) / 0x100);
+    int index = int(((addr - 0x4000) % 0x100) / 4);
+    int stack = int(field(data, 8, 1));
+    int slot = int(field(data, 0, 7));
+    if (cfg.region[region].enable) return true;
+    if (stack >= kNumStacks) return true;
+    if (slot >= cfg.region_stack[region][stack].budget) return true;
+    cfg.table[region][index].stack = stack;
+    cfg.table[region][index].slot = slot;
+  } else if (addr >= 0x4800 && addr < 0x4900) {
+    int index = int((addr - 0x4800) / 4);
+    int stack = int(field(data, 8, 1));
+    int slot = int(field(data, 0, 7));
+    if (auto_mode()) return true;
+    if (stack >= kNumStacks) return true;
+    if (slot >= cfg.region_stack[cfg.mig_region][stack].budget) return true;
+    if (mig_busy == 1) return true;
+    if (mig_busy == 2) known = false;
+    cfg.staging[index].stack = stack;
+    cfg.staging[index].slot = slot;
+  }
+  return false;
+}
+
+bool RegModel::read(uint32_t addr, uint32_t& value, uint32_t& mask) const {
+  value = 0;
+  mask = 0xFFFFFFFF;
+  Kind k = kind(addr);
+  if (k == REG_NONE) return true;
+  if (addr == 0x000) {
+    value = 0x48424331;
+  } else if (addr == 0x004) {
+    value = uint32_t(kNumPorts) | (uint32_t(kNumStacks) << 4) | (uint32_t(kPcsPerStack) << 8) |
+            (uint32_t(kQueueDepth) << 16);
+  } else if (addr == 0x010) {
+    value = ctrl;
+  } else if (addr >= 0x100 && addr <= 0x140) {
+    value = timing[(addr - 0x100) / 4];
+  } else if (addr == 0x180) {
+    value = trefi;
+  } else if (addr == 0x184) {
+    value = ref_limits;
+  } else if (addr == 0x188) {
+    value = sched_ctrl;
+  } else if (addr == 0x200) {
+    value = therm_ctrl;
+  } else if (addr == 0x204) {
+    value = rebal_ctrl;
+  } else if (addr == 0x208) {
+    value = rebal_interval;
+  } else if (addr == 0x20C) {
+    value = mig_rate;
+  } else if (addr == 0x300) {
+    value = 0;
+  } else if (addr == 0x30C) {
+    value = uint32_t(cfg.mig_region);
+  } else if (addr == 0x410) {
+    value = int_enable;
+  } else if (addr >= 0x1000 && addr < 0x1100) {
+    int index, stack;
+    bool is_base;
+    int slot = region_of_addr(addr, index, stack, is_base);
+    const TlmRegion& reg = cfg.region[index];
+    if (slot == 0) value = uint32_t(reg.base);
+    if (slot == 1) value = uint32_t(reg.enable) | (uint32_t(reg.size_log2) << 8);
+    if (slot == 2) value = uint32_t(cfg.region_stack[index][stack].base);
+    if (slot == 3) {
+      value = uint32_t(cfg.region_stack[index][stack].budget) | (uint32_t(cfg.region_stack[index][stack].home) << 8);
+    }
+  } else if (addr >= 0x2000 && addr < 0x3000) {
+    const TlmExtent& e = cfg.extent[(addr - 0x2000) / 0x100][((addr - 0x2000) % 0x100) / 4];
+    value = (uint32_t(e.valid) << 31) | uint32_t(e.granule);
+  } else if (addr >= 0x3000 && addr < 0x4000) {
+    const TlmOwner& o = cfg.owner[(addr - 0x3000) / 4];
+    value = (uint32_t(o.valid) << 31) | uint32_t(o.port);
+  } else if (addr >= 0x4000 && addr < 0x4800) {
+    const TlmEntry& e = cfg.table[(addr - 0x4000) / 0x100][((addr - 0x4000) % 0x100) / 4];
+    value = uint32_t(e.slot) | (uint32_t(e.stack) << 8);
+  } else if (addr >= 0x4800 && addr < 0x4900) {
+    const TlmEntry& e = cfg.staging[(addr - 0x4800) / 4];
+    value = uint32_t(e.slot) | (uint32_t(e.stack) << 8);
+  } else {
+    mask = 0;  // status and counters
+  }
+  return false;
+}
+
+// MEMORY
+void Tlm::reset() {
+  lines_.clear();
+  outstanding_.clear();
+  read_ar_cycles_.clear();
+  clear_counters();
+  clear_errors();
+}
+
+void Tlm::clear_counters() {
+  for (auto& c : rd_lines) c = TlmCount();
+  for (auto& c : wr_lines) c = TlmCount();
+  iso_err = TlmCount();
+  region_err = TlmCount();
+}
+
+void Tlm::fold(LineState& state, uint64_t now) {
+  uint64_t oldest_read = read_ar_cycles_.empty() ? kNone : *read_ar_cycles_.begin();
+  while (!state.pending.empty()) {
+    TlmRecord& rec = *state.pending.front();
+    if (rec.b_cycle == kNone || rec.b_cycle >= now || rec.b_cycle >= oldest_read) break;
+    if (rec.poisoned) {
+      state.poison |= rec.mask;
+    } else {
+      for (int i = 0; i < 64; i++) {
+        if ((rec.mask >> i) & 1) state.data[i] = rec.data[i];
+      }
+      state.known |= rec.mask;
+    }
+    state.pending.pop_front();
+  }
+}
+
+void Tlm::poison(uint64_t line, uint64_t mask) {
+  if (mask) lines_[line].poison |= mask;
+}
+
+// The outcome set and per-beat lines of one config.
+void Tlm::predict(TlmBurst& burst, const TlmConfig& cfg, bool first) {
+  const int beats = burst.ax.beats();
+  const bool protocol = axi_protocol_error(burst.ax);
+  const bool legal = cfg.legal(burst.port, burst.ax.addr);
+  int outcomes = 0;
+  if (protocol) outcomes |= OUT_SLVERR;
+  if (!legal) outcomes |= OUT_DECERR;
+  if (!protocol && legal) outcomes |= OUT_NORMAL;
+  burst.outcomes |= outcomes;
+  if (!(outcomes & OUT_NORMAL)) return;
+
+  std::vector<uint64_t> lines(static_cast<size_t>(beats), 0);
+  for (int i = 0; i < beats; i++) lines[size_t(i)] = cfg.device_line(burst.port, axi_beat_addr(burst.ax, i));
+  if (burst.line.empty()) {
+    burst.line = lines;
+    burst.region.assign(size_t(beats), 0);
+  } else if (burst.line != lines) {
+    burst.lines_ambiguous = true;
+    burst.alt_line = lines;
+  }
+  for (int i = 0; i < beats; i++) {
+    burst.region[size_t(i)] |= cfg.in_region(lines[size_t(i)]) ? 1 : 2;
+  }
+  (void)first;
+}
+
+void Tlm::on_address(TlmBurst& burst, uint64_t cycle) {
+  now_ = cycle;
+  burst.handshake_cycle = cycle;
+  burst.outcomes = 0;
+  burst.lines_ambiguous = false;
+  burst.line.clear();
+  burst.region.clear();
+  burst.alt_line.clear();
+  burst.records.assign(size_t(burst.ax.beats()), nullptr);
+  burst.beats_seen = 0;
+  burst.done = false;
+
+  predict(burst, regs.cfg, true);
+  if (regs.config_change_cycle == cycle) predict(burst, regs.prev_cfg, false);
+  outstanding_.insert(&burst);
+
+  // COUNTERS AND ERROR EVENTS
+  int unique_lines = 0, runs = 0;
+  axi_line_counts(burst.ax, unique_lines, runs);
+  const bool normal_only = burst.outcomes == OUT_NORMAL;
+  const bool normal_maybe = burst.outcomes & OUT_NORMAL;
+  TlmCount& lines = burst.is_write ? wr_lines[burst.port] : rd_lines[burst.port];
+  lines.add(normal_only ? uint64_t(unique_lines) : 0, normal_maybe ? uint64_t(runs) : 0);
+  const bool iso_only = burst.outcomes == OUT_DECERR;
+  const bool iso_maybe = burst.outcomes & OUT_DECERR;
+  iso_err.add(iso_only ? 1 : 0, iso_maybe ? 1 : 0);
+  err_events[1].add(iso_only ? 1 : 0, iso_maybe ? 1 : 0);
+  const bool proto_only = burst.outcomes == OUT_SLVERR;
+  const bool proto_maybe = burst.outcomes & OUT_SLVERR;
+  err_events[3].add(proto_only ? 1 : 0, proto_maybe ? 1 : 0);
+  if (normal_maybe) {
+    std::set<uint64_t> out_surely, out_maybe;
+    int runs_out_max = 0;
+    for (int i = 0; i < burst.ax.beats(); i++) {
+      uint8_t r = burst.region[size_t(i)];
+      if (r & 2) {
+        out_maybe.insert(burst.line[size_t(i)]);
+        if (i == 0 || burst.line[size_t(i)] != burst.line[size_t(i - 1)]) runs_out_max++;
+      }
+      if (r == 2 && normal_only) out_surely.insert(burst.line[size_t(i)]);
+    }
+    region_err.add(out_surely.size(), uint64_t(runs_out_max));
+    err_events[2].add(out_surely.size(), uint64_t(runs_out_max));
+  }
+
+  if (!burst.is_write) {
+    read_ar_cycles_.insert(cycle);
+    return;
+  }
+
+  // WRITE RECORDS
+  // A write whose effect cannot be predicted poisons the bytes it may write.
+  const bool uncertain = burst.outcomes != OUT_NORMAL || burst.lines_ambiguous;
+  if (!normal_maybe) return;
+  for (int i = 0; i < burst.ax.beats(); i++) {
+    const TlmWriteBeat& beat = burst.wbeats[size_t(i)];
+    if (!beat.strb) continue;
+    uint64_t line = burst.line[size_t(i)];
+    uint8_t region = burst.region[size_t(i)];
+    if (burst.lines_ambiguous) poison(burst.alt_line[size_t(i)], beat.strb);
+    if (region == 2) continue;
+    LineState& state = lines_[line];
+    fold(state, cycle);
+    state.pending.emplace_back(new TlmRecord());
+    TlmRecord* rec = state.pending.back().get();
+    rec->aw_cycle = cycle;
+    std::memcpy(rec->data, beat.data, 64);
+    rec->mask = beat.strb;
+    rec->poisoned = uncertain || region != 1;
+    if (rec->poisoned) state.poison |= beat.strb;
+    burst.records[size_t(i)] = rec;
+  }
+}
+
+void Tlm::on_region_change(const TlmConfig& before, uint64_t cycle) {
+  now_ = cycle;
+  for (TlmBurst* burst : outstanding_) {
+    if (!(burst->outcomes & OUT_NORMAL)) continue;
+    for (int i = burst->is_write ? 0 : burst->beats_seen; i < burst->ax.beats(); i++) {
+      uint64_t line = burst->line[size_t(i)];
+      uint8_t old_state = before.in_region(line) ? 1 : 2;
+      uint8_t new_state = regs.cfg.in_region(line) ? 1 : 2;
+      uint8_t& state = burst->region[size_t(i)];
+      uint8_t grown = uint8_t((state | old_state | new_state) & ~state);
+      state |= old_state | new_state;
+      if (!grown) continue;
+      if (grown & 2) {
+        region_err.max += 1;
+        err_events[2].max += 1;
+      }
+      if ((grown & 1) && state == 3) {
+        // a line counted as surely outside may now be matched after the enable
+        if (region_err.min) region_err.min--;
+        if (err_events[2].min) err_events[2].min--;
+      }
+      if (!burst->is_write) continue;
+      const TlmWriteBeat& beat = burst->wbeats[size_t(i)];
+      if (burst->records[size_t(i)]) {
+        burst->records[size_t(i)]->poisoned = true;
+      }
+      poison(line, beat.strb);
+    }
+  }
+}
+
+void Tlm::drop(TlmBurst& burst) {
+  outstanding_.erase(&burst);
+  if (!burst.is_write && !burst.done) {
+    auto it = read_ar_cycles_.find(burst.handshake_cycle);
+    if (it != read_ar_cycles_.end()) read_ar_cycles_.erase(it);
+  }
+}
+
+bool Tlm::check_data(const TlmBurst& burst, int beat, const uint8_t* data, uint64_t cycle, std::string& error) {
+  uint64_t line = burst.line[size_t(beat)];
+  auto it = lines_.find(line);
+  if (it == lines_.end()) return true;
+  LineState& state = it->second;
+  fold(state, cycle);
+
+  const uint64_t ar = burst.handshake_cycle;
+  size_t low = 0;
+  for (size_t k = 0; k < state.pending.size(); k++) {
+    if (state.pending[k]->b_cycle != kNone && state.pending[k]->b_cycle < ar) low = k + 1;
+  }
+  size_t high = 0;
+  for (size_t k = 0; k < state.pending.size(); k++) {
+    if (state.pending[k]->aw_cycle <= cycle) high = k + 1;
+  }
+
+  uint8_t image[64];
+  std::memcpy(image, state.data, 64);
+  uint64_t known = state.known;
+  auto apply = [&](const TlmRecord& rec) {
+    if (rec.poisoned) return;
+    for (int i = 0; i < 64; i++) {
+      if ((rec.mask >> i) & 1) image[i] = rec.data[i];
+    }
+    known |= rec.mask;
+  };
+  for (size_t k = 0; k < low; k++) apply(*state.pending[k]);
+
+  uint64_t mismatch_first = 0;
+  for (size_t k = low; k <= high; k++) {
+    if (k > low) apply(*state.pending[k - 1]);
+    uint64_t check = known & ~state.poison;
+    uint64_t mismatch = 0;
+    for (int i = 0; i < 64; i++) {
+      if (((check >> i) & 1) && image[i] != data[i]) mismatch |= uint64_t(1) << i;
+    }
+    if (k == low) mismatch_first = mismatch;
+    if (!mismatch) {
+      checked_bytes += uint64_t(__builtin_popcountll(check));
+      if (k != high) window_reads++;
+      return true;
+    }
+  }
+
+  // report against the oldest allowed state
+  std::memcpy(image, state.data, 64);
+  known = state.known;
+  for (size_t k = 0; k < low; k++) apply(*state.pending[k]);
+  char head[256];
+  std::snprintf(head, sizeof head,
+                "port %d read id %u addr 0x%llx beat %d device line 0x%llx: data matches none of the %zu allowed "
+                "states (AR cycle %llu, beat cycle %llu, %zu writes pending), byte mask of mismatch %016llx",
+                burst.port, burst.ax.id, (unsigned long long)burst.ax.addr, beat, (unsigned long long)line,
+                high - low + 1, (unsigned long long)ar, (unsigned long long)cycle, state.pending.size(),
+                (unsigned long long)mismatch_first);
+  error = std::string(head) + "\n    seen     " + tlm_hex_line(data) + "\n    expected " + tlm_hex_line(image);
+  return false;
+}
+
+bool Tlm::on_read_beat(TlmBurst& burst, int resp, const uint8_t* data, uint64_t cycle, std::string& error) {
+  now_ = cycle;
+  const int beat = burst.beats_seen;
+  if (beat == 0) burst.first_beat_cycle = cycle;
+  checked_beats++;
+  bool ok = check_beat(burst, beat, resp, data, cycle, error);
+
+  // the burst leaves the outstanding set only after its last beat was checked, so the fold
+  // above still honours its AR cycle
+  burst.beats_seen++;
+  if (burst.beats_seen == burst.ax.beats()) {
+    drop(burst);
+    burst.done = true;
+    burst.done_cycle = cycle;
+  }
+  return ok;
+}
+
+bool Tlm::check_beat(TlmBurst& burst, int beat, int resp, const uint8_t* data, uint64_t cycle, std::string& error) {
+  char head[200];
+  std::snprintf(head, sizeof head, "port %d read id %u addr 0x%llx len %d size %d burst %d beat %d: ", burst.port,
+                burst.ax.id, (unsigned long long)burst.ax.addr, burst.ax.len, burst.ax.size, burst.ax.burst, beat);
+  const bool normal = burst.outcomes & OUT_NORMAL;
+  const uint8_t region = normal ? burst.region[size_t(beat)] : 0;
+  const bool may_decerr = (burst.outcomes & OUT_DECERR) || (region & 2);
+  const bool may_okay = region & 1;
+  bool ok = false;
+  if (resp == AXI_SLVERR) ok = burst.outcomes & OUT_SLVERR;
+  if (resp == AXI_DECERR) ok = may_decerr;
+  if (resp == AXI_OKAY) ok = may_okay;
+  if (!ok) {
+    char text[120];
+    std::snprintf(text, sizeof text, "RRESP %d not allowed (outcomes %d, region state %d)", resp, burst.outcomes,
+                  region);
+    error = head + std::string(text);
+    return false;
+  }
+  if (resp != AXI_OKAY) {
+    for (int i = 0; i < 64; i++) {
+      if (data[i]) {
+        error = head + std::string("error beat carries nonzero data ") + tlm_hex_line(data);
+        return false;
+      }
+    }
+    return true;
+  }
+  if (burst.lines_ambiguous) return true;
+  return check_data(burst, beat, data, cycle, error);
+}
+
+bool Tlm::on_write_resp(TlmBurst& burst, int resp, uint64_t cycle, std::string& error) {
+  now_ = cycle;
+  burst.done = true;
+  burst.done_cycle = cycle;
+  outstanding_.erase(&burst);
+  for (TlmRecord* rec : burst.records) {
+    if (rec) rec->b_cycle = cycle;
+  }
+  bool any_out = false, all_in = true;
+  if (burst.outcomes & OUT_NORMAL) {
+    for (uint8_t r : burst.region) {
+      if (r & 2) any_out = true;
+      if (!(r & 1)) all_in = false;
+    }
+  }
+  bool ok = false;
+  if (resp == AXI_SLVERR) ok = burst.outcomes & OUT_SLVERR;
+  if (resp == AXI_DECERR) ok = (burst.outcomes & OUT_DECERR) || ((burst.outcomes & OUT_NORMAL) && any_out);
+  if (resp == AXI_OKAY) ok = (burst.outcomes & OUT_NORMAL) && all_in;
+  if (!ok) {
+    char text[200];
+    std::snprintf(text, sizeof text, "port %d write id %u addr 0x%llx len %d: BRESP %d not allowed (outcomes %d)",
+                  burst.port, burst.ax.id, (unsigned long long)burst.ax.addr, burst.ax.len, resp, burst.outcomes);
+    error = text;
+    return false;
+  }
+  return true;
+}
+
+bool Tlm::settled_line(uint64_t device_line, uint8_t out[64]) const {
+  auto it = lines_.find(device_line);
+  if (it == lines_.end()) return false;
+  const LineState& state = it->second;
+  std::memcpy(out, state.data, 64);
+  uint64_t known = state.known;
+  for (const auto& rec : state.pending) {
+    if (rec->poisoned) continue;
+    for (int i = 0; i < 64; i++) {
+      if ((rec->mask >> i) & 1) out[i] = rec->data[i];
+    }
+    known |= rec->mask;
+  }
+  return (known & ~state.poison) == ~uint64_t(0);
+}

@@ -1,0 +1,211 @@
+#ifndef TLM_H
+#define TLM_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <memory>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "axi_burst.h"
+#include "hbc_dv_cfg.h"
+
+// CONFIGURATION STATE
+struct TlmExtent {
+  bool valid = false;
+  int granule = 0;
+};
+
+struct TlmOwner {
+  bool valid = false;
+  int port = 0;
+};
+
+struct TlmRegion {
+  bool enable = false;
+  int size_log2 = kRegionMinLog2;
+  uint64_t base = 0;
+};
+
+struct TlmRegionStack {
+  uint64_t base = 0;
+  int budget = 0;
+  int home = 0;
+};
+
+struct TlmEntry {
+  int stack = 0;
+  int slot = 0;
+};
+
+struct TlmConfig {
+  TlmExtent extent[kNumPorts][kHostGranules];
+  TlmOwner owner[kDevGranules];
+  TlmRegion region[kNumRegions];
+  TlmRegionStack region_stack[kNumRegions][kNumStacks];
+  TlmEntry table[kNumRegions][kTableEntries];
+  TlmEntry staging[kTableEntries];
+  int mig_region = 0;
+
+  bool legal(int port, uint64_t addr) const;
+  uint64_t device_line(int port, uint64_t addr) const;
+  bool in_region(uint64_t line) const;
+  int region_of(uint64_t line) const;  // -1 outside every enabled region
+};
+
+// REGISTER MODEL
+// Predicts PSLVERR and read data of the APB block from the register map. Registers whose value
+// moves with traffic (counters, status) are predicted by the tests themselves.
+class RegModel {
+ public:
+  RegModel() { reset(); }
+  void reset();
+
+  // Outcome of an APB write. slverr_known is false where the model cannot tell (migration busy).
+  // An accepted write is applied.
+  bool write(uint32_t addr, uint32_t data, bool& slverr_known, uint64_t cycle);
+  // Expected read value, with the mask of bits the model predicts. Returns the expected PSLVERR.
+  bool read(uint32_t addr, uint32_t& value, uint32_t& mask) const;
+
+  bool mapped(uint32_t addr) const;
+
+  TlmConfig cfg;
+  TlmConfig prev_cfg;  // before the last accepted table write, for same-cycle handshakes
+  bool phy_ready_any = false;
+  int mig_busy = 0;  // 0 idle, 1 busy, 2 unknown
+  uint64_t config_change_cycle = ~uint64_t(0);
+  bool region_changed = false;  // set by an accepted write that moved a region enable
+
+  // DRAM and refresh settings, read by the harness for the HBM models
+  uint32_t ctrl;
+  uint32_t timing[17];
+  uint32_t trefi;
+  uint32_t ref_limits;
+  uint32_t sched_ctrl;
+  uint32_t therm_ctrl;
+  uint32_t rebal_ctrl;
+  uint32_t rebal_interval;
+  uint32_t mig_rate;
+  uint32_t int_enable;
+
+  bool refresh_enable() const { return ctrl & 1; }
+  bool auto_mode() const { return (ctrl >> 1) & 1; }
+
+ private:
+  enum Kind { REG_NONE, REG_RO, REG_RW, REG_RW_STAR, REG_W1C, REG_WO };
+  Kind kind(uint32_t addr) const;
+};
+
+// HOST-VISIBLE MEMORY AND BURST PREDICTION
+struct TlmWriteBeat {
+  uint8_t data[64];
+  uint64_t strb;
+};
+
+struct TlmRecord {
+  uint64_t aw_cycle = 0;
+  uint64_t b_cycle = ~uint64_t(0);
+  uint8_t data[64];
+  uint64_t mask = 0;
+  bool poisoned = false;
+};
+
+// Burst-level outcomes a response may show.
+enum TlmOutcome { OUT_NORMAL = 1, OUT_DECERR = 2, OUT_SLVERR = 4 };
+
+struct TlmBurst {
+  int port = 0;
+  bool is_write = false;
+  AxiBurst ax;
+  std::vector<TlmWriteBeat> wbeats;  // writes only, generated with the burst
+  uint64_t handshake_cycle = 0;
+  uint64_t done_cycle = 0;
+  int beats_seen = 0;
+  bool done = false;
+
+  // prediction
+  int outcomes = 0;               // TlmOutcome bits
+  bool lines_ambiguous = false;   // two configs gave different device lines
+  std::vector<uint64_t> line;     // device line per beat
+  std::vector<uint8_t> region;    // per beat: bit 0 may be inside, bit 1 may be outside
+  std::vector<TlmRecord*> records;  // one per beat, null if none
+  std::vector<uint64_t> alt_line;   // other config's lines when ambiguous
+
+  // statistics
+  uint64_t first_beat_cycle = 0;
+};
+
+struct TlmCount {
+  uint64_t min = 0;
+  uint64_t max = 0;
+  void add(uint64_t low, uint64_t high) {
+    min += low;
+    max += high;
+  }
+  bool contains(uint64_t value) const { return value >= min && value <= max; }
+};
+
+class Tlm {
+ public:
+  Tlm() = default;
+
+  RegModel regs;
+
+  // Forgets every line and outstanding burst (DRAM contents are undefined after reset).
+  void reset();
+
+  // Called in the handshake cycle, after any APB write of the same cycle was applied.
+  void on_address(TlmBurst& burst, uint64_t cycle);
+  // R beat and B checks. Return false with a message on a mismatch.
+  bool on_read_beat(TlmBurst& burst, int resp, const uint8_t* data, uint64_t cycle, std::string& error);
+  bool on_write_resp(TlmBurst& burst, int resp, uint64_t cycle, std::string& error);
+  // A region enable moved at this cycle: bursts in flight may see either value.
+  void on_region_change(const TlmConfig& before, uint64_t cycle);
+  // A burst dropped by reset.
+  void drop(TlmBurst& burst);
+
+  // Expected value of a line for directed checks, false if some byte is not known.
+  bool settled_line(uint64_t device_line, uint8_t out[64]) const;
+
+  // COUNTERS, as ranges
+  TlmCount rd_lines[kNumPorts];
+  TlmCount wr_lines[kNumPorts];
+  TlmCount iso_err;
+  TlmCount region_err;
+  // error status since the last clear, per kind (1 isolation, 2 region, 3 protocol)
+  TlmCount err_events[4];
+  void clear_errors() {
+    for (auto& count : err_events) count = TlmCount();
+  }
+  void clear_counters();
+
+  uint64_t checked_beats = 0;
+  uint64_t checked_bytes = 0;
+  uint64_t window_reads = 0;  // beats that matched a state other than the newest
+
+ private:
+  struct LineState {
+    uint8_t data[64] = {0};
+    uint64_t known = 0;
+    uint64_t poison = 0;
+    std::deque<std::unique_ptr<TlmRecord>> pending;
+  };
+
+  void fold(LineState& state, uint64_t now);
+  void poison(uint64_t line, uint64_t mask);
+  void predict(TlmBurst& burst, const TlmConfig& cfg, bool first);
+  bool check_beat(TlmBurst& burst, int beat, int resp, const uint8_t* data, uint64_t cycle, std::string& error);
+  bool check_data(const TlmBurst& burst, int beat, const uint8_t* data, uint64_t cycle, std::string& error);
+
+  std::unordered_map<uint64_t, LineState> lines_;
+  std::set<TlmBurst*> outstanding_;
+  std::multiset<uint64_t> read_ar_cycles_;
+  uint64_t now_ = 0;
+};
+
+std::string tlm_hex_line(const uint8_t* data);
+
+#endif

@@ -1,0 +1,158 @@
+#ifndef BENCH_H
+#define BENCH_H
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vhbc_top.h"
+#include "apb_agent.h"
+#include "axi_agent.h"
+#include "dv_rand.h"
+#include "hbc_dv_cfg.h"
+#include "hbm_model.h"
+#include "spec_map.h"
+#include "temp_driver.h"
+#include "tlm.h"
+#include "verilated.h"
+
+// One region as the tests program it.
+struct LayoutRegion {
+  int index = 0;
+  int size_log2 = 22;
+  uint64_t base = 0;
+  uint64_t stack_base[kNumStacks] = {};
+  int budget[kNumStacks] = {};
+  int home[kNumStacks] = {};
+  TlmEntry table[kTableEntries];
+};
+
+struct LayoutExtent {
+  int port, host_granule, device_granule;
+  bool valid;
+};
+
+struct Layout {
+  std::vector<LayoutExtent> extents;
+  std::vector<std::pair<int, int>> owners;  // device granule, port; others stay invalid
+  std::vector<LayoutRegion> regions;
+  std::vector<int> legal_granules[kNumPorts];  // host granules that pass isolation and hit a region
+};
+
+// Burst shape mix for the random traffic source.
+struct TrafficMix {
+  double read_share = 0.5;
+  double incr = 0.6, wrap = 0.2;  // the rest is FIXED
+  double narrow = 0.3;
+  double unaligned = 0.1;
+  double long_incr = 0.2;   // INCR up to the 4 KB page
+  double lock = 0.05;
+  double strobe_density = 0.9;
+  double protocol_error = 0.0;
+  double other_granule = 0.0;  // chance of a host granule outside legal_granules
+  int ids = 4;
+  int pages_per_granule = 8;
+  int max_queued = 3;
+  int max_outstanding = 24;
+};
+
+class TopBench {
+ public:
+  TopBench(const std::string& name, uint64_t seed);
+  ~TopBench();
+
+  // CLOCK
+  void step();
+  void run(uint64_t cycles);
+  // Steps until the condition holds; fails the test and returns false after limit cycles.
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+  bool drain(uint64_t limit = 200000);
+
+  // RESET AND BRING-UP
+  void assert_reset();
+  void release_reset();
+  void power_up(const std::function<void()>& before_phy_ready = nullptr);
+
+  // APB
+  void apb_write(uint32_t addr, uint32_t data);
+  void apb_read(uint32_t addr, std::function<void(uint32_t)> check = nullptr);
+  uint32_t apb_read_now(uint32_t addr);
+  bool apb_sync(uint64_t limit = 100000);
+  void program(const Layout& layout);
+
+  // LAYOUTS
+  Layout basic_layout(bool random_tables);
+  uint64_t host_addr(int port, int host_granule, uint64_t line_in_granule) const {
+    return (uint64_t(host_granule) << 28) | (line_in_granule << 6);
+  }
+
+  // TRAFFIC
+  void start_random_traffic(const Layout& layout, const TrafficMix& mix, int ports_mask = -1);
+  void stop_traffic() { traffic_on_ = false; }
+  AxiBurst random_burst(int port, bool write, const TrafficMix& mix);
+  std::vector<uint64_t> pages[kNumPorts];  // 4 KB pages in use per port (host address of page)
+
+  // CHECKS
+  void fail(const std::string& text);
+  bool ok() const { return failures.empty(); }
+  void final_checks();
+  void check_counters();
+
+  // STATE
+  std::string name;
+  uint64_t seed;
+  DvRandom rng;
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vhbc_top> dut;
+  Tlm tlm;
+  std::vector<std::unique_ptr<AxiHostAgent>> hosts;
+  ApbAgent apb;
+  TempDriver temp[kNumStacks];
+  bool phy_ready[kNumStacks] = {};
+  bool rst_n = false;
+  uint64_t cycle = 0;
+  uint64_t watchdog_cycles = 20000;
+  std::vector<std::string> failures;
+  bool stalled = false;  // a watchdog or wait timed out, so the test stops stepping
+  std::function<void()> on_cycle;
+
+  HbmTiming timing;
+  int trefi = 1560, hot_threshold = 192, hysteresis = 16;
+  std::vector<std::unique_ptr<HbmPcModel>> pcs;
+  std::vector<std::unique_ptr<HbmTickModel>> tickers;
+  bool tick_now[kNumStacks] = {};
+  uint64_t ticks_seen[kNumStacks] = {};
+
+  // command record per global PC, for the directed address checks
+  struct ColSeen {
+    int bank, row, col;
+    bool write;
+  };
+  bool record_commands = false;
+  std::vector<std::vector<ColSeen>> col_seen;
+  std::vector<uint64_t> act_count, col_count;
+
+  // refresh command counts per stack, with a short history for counter reads
+  uint64_t refpb_total[kNumStacks] = {}, refab_total[kNumStacks] = {};
+  std::vector<uint64_t> refpb_hist[kNumStacks], refab_hist[kNumStacks];
+
+ private:
+  void drive_inputs();
+  void sample_outputs();
+  void apply_register_side_effects(uint32_t addr);
+  void traffic_cycle();
+
+  AxiDrive axi_pins_[kNumPorts];
+  ApbPins apb_pins_;
+  bool traffic_on_ = false;
+  int reset_cycles_ = 0;
+  Layout traffic_layout_;
+  TrafficMix traffic_mix_;
+  int traffic_ports_ = 0;
+  uint32_t rdata_words_[kNumPcs][8];
+  bool rdata_valid_[kNumPcs] = {};
+};
+
+#endif

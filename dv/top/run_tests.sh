@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+set -uo pipefail
+binary=$1
+build=$2
+jobs=$3
+long=$4
+selftest=${5:-}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+list=$root/dv/tests/cases/top_tests.txt
+logs=$root/build/top/$build/logs
+mkdir -p "$logs"
+rm -f "$logs"/*.log
+
+extra=""
+[ "$long" = "1" ] && extra="+long"
+
+# TEST LIST
+# Each line is a test name, its seed and the builds it runs in.
+entries=()
+while read -r name seed builds; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  [[ ",$builds," == *",$build,"* ]] || continue
+  entries+=("$name $seed")
+done <"$list"
+
+printf '%s\n' "${entries[@]}" | xargs -P "$jobs" -L 1 bash -c \
+  '"$0" +test="$1" +seed="$2" '"$extra"' >"'"$logs"'/$1.$2.log" 2>&1; echo "exit $?" >>"'"$logs"'/$1.$2.log"' "$binary"
+
+passed=0
+failed=0
+if [ -n "$selftest" ]; then
+  "$selftest" >"$logs/selftest.log" 2>&1
+  grep -E '^(PASS|FAIL) ' "$logs/selftest.log" | sed "s/^\(PASS\|FAIL\) tlm\./\1 $build.tlm_/"
+  passed=$((passed + $(grep -c '^PASS ' "$logs/selftest.log")))
+  failed=$((failed + $(grep -c '^FAIL ' "$logs/selftest.log")))
+fi
+for entry in "${entries[@]}"; do
+  name=${entry%% *}
+  log=$logs/${entry// /.}.log
+  if grep -qE '^PASS ' "$log"; then
+    grep -E '^PASS ' "$log"
+    grep -E '^  (MET|MISSED) ' "$log"
+    passed=$((passed + 1))
+  else
+    if grep -qE '^FAIL ' "$log"; then
+      sed -n '/^FAIL /,/^[0-9]* passed/p' "$log" | grep -v '^[0-9]* passed' | head -n 30
+    else
+      echo "FAIL $build.$name: stopped without a result ($(tail -n 1 "$log"))"
+      tail -n 15 "$log" | sed 's/^/    /'
+    fi
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

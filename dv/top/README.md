@@ -1,0 +1,66 @@
+# Top-level testbench
+
+The testbench drives `hbc_top` through a C++ Verilator harness. Every host port has its own AXI4
+agent, the register port has an APB agent, and every PC of every stack has an HBM command model
+(`dv/common/hbm_model.*`) that checks each command, data beat and refresh bound in every cycle.
+One tick model per stack computes the refresh ticks and the hot flag from the temperature input
+and feeds them to the PC models of that stack.
+
+Expected values come from the transaction-level model in `dv/common/tlm.*`, written from the
+interface specification. It keeps host-visible memory by device line address and predicts the
+data and response of every read beat and every B. It knows nothing of stacks, hashes or
+migration. A register model beside it predicts PSLVERR and read data of every APB access.
+
+## Running
+
+```
+make -C dv/top run BUILD=large          # or BUILD=small
+make -C dv/top run BUILD=small LONG=1   # longer random runs and measurement windows
+make -C dv/top selftest                 # TLM and burst rules in pure C++
+```
+
+The build goes to `build/top/<build>/`. Tests and their fixed seeds are listed in
+`dv/tests/cases/top_tests.txt`, and the runner starts them in parallel (`JOBS`, default 4). Each
+test prints a PASS or FAIL line, and the run ends with `N passed, N failed`. One test can be run
+by hand:
+
+```
+build/top/large/hbc_top_tb +test=random_traffic +seed=11 [+long]
+```
+
+## What the harness does
+
+- Reset is asserted for 8 cycles, then PHY-ready rises per stack a few cycles apart. Random
+  initial state comes from `--x-initial unique` with the seed taken from the test name.
+- The tables are programmed over APB before traffic. Every APB write and read is checked against
+  the register model, including refused writes.
+- Host agents insert random gaps on AW, W and AR, drop RREADY and BREADY at random, send W beats
+  ahead of AW, use several IDs and exclusive accesses, and cover INCR, WRAP and FIXED bursts of
+  every size.
+- Read data lines from the HBM models carry noise while their valid is low.
+- A watchdog fails the test when a port makes no progress for 20,000 cycles with requests
+  outstanding.
+- At the end every HBM model must be idle with no violation, and no assertion may have fired.
+
+## Checks that are ranges
+
+A read and a write to one line in flight together may return any prefix of that line's writes in
+AW order, from the writes whose B came before the AR up to those whose AW came before the beat. We
+keep writes at beat granularity inside the window, so a burst that writes one line twice is also
+allowed to show its first beat alone. CNT_RD_LINES and CNT_WR_LINES are checked against a range
+for narrow WRAP bursts that return to their first line, because the number of line requests for
+those is not fixed. A write whose region is disabled while it is in flight may or may not land,
+so its bytes are left unchecked afterwards.
+
+## Measurements
+
+`perf_full` and `perf_half` run the uniformly random 64-byte workload (two reads for every write,
+all ports) twice on one seed, with refresh at the hot rate and with CTRL bit 0 clear. They report
+the R and W beats per cycle of every port over the measurement window and the p99 read latency
+from AR handshake to the last R beat, with a histogram. A missed target prints MISSED with the
+figure and does not fail the test.
+
+| test | workload | targets |
+|---|---|---|
+| perf_full | one read and half a write offered per port per cycle | R >= 0.9, W >= 0.45 on every port; p99 hot within 15% of p99 off |
+| perf_half | half of that | p99 hot within 15% of p99 off (reported) |
