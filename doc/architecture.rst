@@ -83,6 +83,12 @@ B is sent in AW order once every line of the burst has been admitted to a PC que
 there on the PC queue keeps same-line order. A line that the map rejects comes back as an error
 completion, so every line completes.
 
+As built, the port accepts four W beats ahead of their AW and keeps 64 write bursts between AW and B.
+A line request reaches the map three cycles after its address handshake, and R leaves four cycles
+after the line's data lands. The R pick rotates from just past the youngest entry, which is close
+to oldest first but not exact (an old entry that the allocator skipped can lose to a younger one).
+Protocol errors are checked before isolation, so SLVERR wins over DECERR.
+
 Address map
 -----------
 
@@ -101,6 +107,11 @@ same cycle, and the migration engine has a ninth. The stages are:
 Making the choice in stage 4, in the same cycle as the hold check, means that no request leaves with
 a choice made before a copy or a release. Both the split and the hash are bijections.
 
+A request that waits in stage 4 because the router is not ready reads both table entries again every
+cycle. Without that, a request parked across the table swap would leave with the old current entry.
+The Murphi pipeline model found this case. A line reaches the router four cycles after its input
+handshake, and the pipeline carries one line per cycle with no bubbles.
+
 Stack router
 ------------
 
@@ -110,6 +121,11 @@ of its lane's write pool and that lane's write port. Credit counters for every P
 registered free-entry offer of every pool keep ready signals from crossing the stack
 combinationally. Each channel is served in order, so per-source order to any one PC is kept. The
 router has an input register, an allocation stage and an output register.
+
+Each channel has a head register and a spare, with the head's PC decoded one-hot when it is loaded.
+Allocation first picks one write channel per lane, round-robin, then one channel per PC queue. The
+enqueue, the admission notice and the pool write leave the output register together, two cycles
+after the input handshake.
 
 Pseudo-channel scheduler
 ------------------------
@@ -132,6 +148,12 @@ Reads and writes are batched. The scheduler switches to writes at the write high
 write passes the age cap, when no read is eligible, or when its lane's write pool is nearly full, and
 back to reads at the low watermark or when a read passes the age cap.
 
+As built, stage 2 issues at most one queue command per cycle on each bus, and a refresh row command
+can share a cycle with a column command. Some bank-group spacings are checked in a conservative
+form that is exact at the reset values and never looser at others. tRC is folded into the
+precharge wait as max(tRAS, tRC - tRP), and an ACT waits until the fourth ACT before it is at least
+max(tFAW, tRCD, tRRD_S, tRRD_L) old.
+
 Refresh engine
 --------------
 
@@ -140,6 +162,10 @@ hot. Each PC's slice keeps a signed credit per bank between the postponement and
 refreshes idle banks with REFpb, round-robin, pulling a bank in only to one short of the pull-in
 limit, and postpones busy banks. When a bank's credit runs out the slice blocks new commands,
 precharges all banks and issues REFab, and it never issues a second REFab before another tick.
+
+The slice looks at one bank per cycle, so a bank that reaches its postponement limit is seen within
+16 cycles. A REFab is held until three cycles after the tick that armed it, because the testbench's
+tick model may differ from ours by two cycles.
 
 Data buffer lanes
 -----------------
@@ -151,6 +177,13 @@ one RD and one WR per 2 cycles, on registered candidate flags, with registered g
 scheduler's stage 2 only ANDs in. The return FIFO keeps its lines per destination, and the drain lets
 every destination take one line per cycle from any lane, round-robin, so a line for an idle port never
 waits behind one for a busy port.
+
+The write data register is shared by the PCs of a lane, so ``hbm_wdata`` is the same on every PC of
+a lane and only the valid and strobes are per PC. The pool is read two cycles after the WR so both
+beats come from the RAM's output register. Landing beats are matched to their RDs in issue order,
+and a line can drain from four cycles after its last beat. The drain is one round of iSLIP. Each
+destination grants a lane round-robin, each lane accepts one destination round-robin, and a
+destination's pointer moves only when its grant is accepted.
 
 Rebalancer and migration
 ------------------------
@@ -167,6 +200,13 @@ queues (the fence), reads the old location, and writes the full line to the new 
 when the router admits the copy write, and the pointer then moves past every finished line, which
 releases the holds on them. When the last bucket is done the staging table becomes the current table
 in one cycle. A token bucket caps the copy rate.
+
+The start check reads the 64 staging entries one per cycle against bitmaps of the slots in use on
+each stack, so it takes about 70 cycles. A region has up to 128 slots on each stack. A region that
+lives wholly on one stack uses 64 of them, so its budget must exceed 64 for it to migrate within
+that stack, which is the only kind of migration the small build has. After the swap the engine
+stays active, with every bucket marked done, for two more cycles, so a request that read the tables
+before the swap still picks the new entry in stage 4.
 
 Budgets
 -------

@@ -15,6 +15,8 @@ benches=(
   "mig:make -s -C dv/mig run"
   "top_large:make -s -C dv/top run BUILD=large"
   "top_small:make -s -C dv/top run BUILD=small"
+  "top_mig_large:make -s -C dv/top_mig run BUILD=large"
+  "top_mig_small:make -s -C dv/top_mig run BUILD=small"
 )
 
 # A failing line is a known issue when it names a test listed in the known-failures file.

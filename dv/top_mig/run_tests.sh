@@ -1,0 +1,46 @@
+#!/usr/bin/env bash
+# Usage: run_tests.sh BINARY BUILD JOBS
+set -uo pipefail
+binary=$1
+build=$2
+jobs=$3
+root=$(cd "$(dirname "$0")/../.." && pwd)
+list=$root/dv/tests/cases/top_mig_tests.txt
+logs=$root/build/top_mig/$build/logs
+mkdir -p "$logs"
+rm -f "$logs"/*.log
+
+# TEST LIST
+entries=()
+while read -r name seed builds; do
+  [[ -z "$name" || "$name" == \#* ]] && continue
+  [[ ",$builds," == *",$build,"* ]] || continue
+  entries+=("$name $seed")
+done <"$list"
+
+printf '%s\n' "${entries[@]}" | xargs -P "$jobs" -L 1 bash -c \
+  '"$0" +test="$1" +seed="$2" >"'"$logs"'/$1.$2.log" 2>&1; echo "exit $?" >>"'"$logs"'/$1.$2.log"' "$binary"
+
+# SUMMARY
+prefix=top_mig_
+[ "$build" = "small" ] && prefix=top_mig_small_
+passed=0
+failed=0
+for entry in "${entries[@]}"; do
+  name=${entry%% *}
+  log=$logs/${entry// /.}.log
+  if grep -qE '^PASS ' "$log"; then
+    grep -E '^PASS ' "$log"
+    grep -E '^  (MET|MISSED) ' "$log"
+    passed=$((passed + 1))
+  elif grep -qE '^FAIL ' "$log"; then
+    grep -E '^(FAIL |    )' "$log" | head -n 20
+    failed=$((failed + 1))
+  else
+    echo "FAIL $prefix$name stopped without a result ($(tail -n 1 "$log"))"
+    tail -n 10 "$log" | sed 's/^/    /'
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

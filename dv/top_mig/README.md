@@ -1,0 +1,66 @@
+# Migration and thermal tests at the top level
+
+These tests drive `hbc_top` through the top-level harness (`TopBench` in `dv/top`, the agents, the
+transaction-level model and the HBM command models in `dv/common`) and add the cases where live
+migration or a thermal change meets host traffic. The model knows nothing of migration, so every
+read must match it exactly as it would without one. Every run also checks the three invariants of
+the block: no write is lost or duplicated, no bank passes its postponement allowance (the HBM model
+checks every bank in every cycle), and no host reaches another host's extent.
+
+Region 0 is the region under test. It sits at device granule 0, which port 0 reaches through host
+granule 0, so region line L has host address L x 64. Its table starts with entry i on stack
+i mod 2 at slot i / 2, with a budget of 64 slots per stack.
+
+The small build has one stack, so its 64 slots are all taken by the 64 entries and no slot is ever
+free. We keep buckets 60 to 63 as dummies that hosts never touch. Before each migration the region
+is disabled and one dummy is pointed at the slot of each bucket about to move, which frees the
+dummy's own slot as the target. The staging table then has every slot distinct, as the start check
+requires, and the dummy is left alone on the old slot once its bucket has moved.
+
+## Running
+
+```
+make -s -C dv/top_mig run BUILD=large    # or BUILD=small
+build/top_mig/large/hbc_top_mig_tb +test=pointer_sweep +seed=1 [+long]
+```
+
+The model and the testbench are built apart under `build/top_mig/<build>/`, so a testbench edit
+does not verilate the RTL again. The tests and their seeds are listed in
+`dv/tests/cases/top_mig_tests.txt`. Each prints `PASS <name>` or `FAIL <name> <reason>`, and the
+run ends with `N passed, N failed`. Names carry the prefix `top_mig_` in the large build and
+`top_mig_small_` in the small build.
+
+## Tests
+
+| test | builds | stimulus | checked |
+|---|---|---|---|
+| eight_buckets | large | 10 buckets of a 4096-line region move to free slots of the other stack under the full random burst mix from port 0 and random traffic on the other ports | MIG_STATUS, INT_STATUS[1], CNT_MIG_LINES = buckets x 64, TABLE and STAGING, read-back of the whole region |
+| same_cycle_rw | both | MIG_STATUS and MIG_PTR are polled, and an AR and an AW to the line at the pointer (or one or two above it) are issued in one cycle | same-cycle handshakes counted, every read against the model, read-back of the moved buckets |
+| pointer_sweep | both | one bucket of a 1024-line region moves back and forth, with a host write to offset 0 and to offset 5 one cycle later in every run, from 6 cycles before the start to 10 cycles after the pointer passes the line | the write is read back after its B, and the handshake cycle is checked against the intended one |
+| hot_at_postpone_limit | both | heavy traffic with REF_TREFI 400, then the stack crosses the hot threshold at a spread of offsets from the tick, and cools again | HBM model bounds in every cycle, THERM_STATUS, refresh counters |
+| swap_region_full | both | every slot of the budget is in use except one hole | a target in use is refused with code 2, two entries on one slot with code 1, INT_STATUS[2] and irq, then two accepted migrations through the hole under traffic |
+| two_bucket_swap | both | A to a free slot, B to A's old slot, A to B's old slot, with traffic to A and B | tables after each step, read-back of the whole region |
+| staging_write_busy | both | STAGING, MIG_REGION, MIG_CTRL, REGION_CFG and TABLE writes while a migration runs | PSLVERR on each, STAGING and MIG_REGION unchanged, the migration ends as loaded |
+| reset_during | both | reset at 2 to 900 cycles after a start, under traffic | reset values of MIG_STATUS, CNT_MIG_LINES, INT_STATUS, MIG_REGION, TABLE and STAGING, then traffic to the moving buckets completes, and a final migration runs to its end |
+| rate_cap | large | 6 buckets (384 lines) at the reset rate cap, alone and under full host load, and the same load without a migration | copy lines per cycle and host beats lost, as MET or MISSED lines |
+| auto_hot | large | CTRL[1] set, stack 0 hot and stack 1 cool, then both cool | every table read matches the expected sequence of rebalancer steps, the floor holds, entries return to the home shares, and the data is read back |
+| sw | small | three software migrations of four buckets between slots of the one stack, under traffic | as eight_buckets |
+
+## Measurements
+
+`rate_cap` reports the copy rate over the whole migration as lines per cycle, from CNT_MIG_LINES and
+the cycles between the start and the first MIG_STATUS read with busy clear. The target is 0.10
+lines per cycle, which is 10% of one port's bandwidth on both R and W because each copied line is
+one read and one write. The host figure is the drop in R and W beats per cycle, summed over all
+ports, between two runs of the same offered load on the same seed, one with the migration running.
+A missed figure prints MISSED and does not fail the test.
+
+## Limits
+
+- The hold, the fence and the epoch are not visible at the ports, so the sweep aims at them only
+  through timing. The pointer is polled over APB, which resolves it to about three cycles.
+- In the small build the dummy buckets leave four of the 64 buckets untested, and at most four
+  buckets move in one migration.
+- `hot_at_postpone_limit` lowers the limits (1 with no pull-in, then 2 with a pull-in of 1) to put
+  every bank of the stack at its limit at once. Random traffic alone never keeps every bank busy
+  long enough to reach the default limit of 8.
