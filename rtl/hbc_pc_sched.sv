@@ -29,6 +29,7 @@ module hbc_pc_sched
   localparam int unsigned NUM_GROUPS = 1 << BG_W;
   localparam int unsigned AGE_W = 10;
   localparam int unsigned WATER_W = 6;
+  localparam int unsigned STALL_W = 4;
 
   // age matrix request vectors
   localparam int unsigned SEL_VALID = 0;
@@ -49,13 +50,14 @@ module hbc_pc_sched
   logic [DEPTH-1:0] s1_oldest_q;
   logic s1_aged_q;
   logic [AGE_W-1:0] s1_age_count_q;
-  logic s1_rd_any_q;
-  logic s1_wr_any_q;
+  logic s1_rd_live_q;  // a read could take the next command
+  logic s1_wr_live_q;
   logic s1_pre_block_q;
 
   // MODE REGISTERS
   logic mode_write_q;
   logic [COUNT_W-1:0] write_count_q;
+  logic [STALL_W-1:0] write_stall_q;  // write mode with no live write
 
   // BANK AND TIMING STATE
   logic [NUM_BANKS-1:0] bank_open;
@@ -64,9 +66,14 @@ module hbc_pc_sched
   logic [NUM_GROUPS-1:0] act_ready;
   logic [NUM_GROUPS-1:0] rd_ready;
   logic [NUM_GROUPS-1:0] wr_ready;
+  logic [NUM_GROUPS-1:0] rd_soon;
+  logic wr_soon;
   logic refpb_ready;
+  logic refpb_spaced;
   logic prea_ready;
   logic refab_ready;
+  logic col_go;
+  hbc_pc_req_t pick_entry;
 
   hbc_pc_sched_timing u_timing (
       .clk           (clk),
@@ -78,13 +85,18 @@ module hbc_pc_sched
       .col_valid     (col_cmd.valid),
       .col_write     (col_cmd.is_write),
       .col_bank      (col_cmd.bank),
+      .col_next_valid(col_go),
+      .col_next_write(pick_entry.is_write),
       .bank_open     (bank_open),
       .bank_row_ready(bank_row_ready),
       .bank_col_ready(bank_col_ready),
       .act_ready     (act_ready),
       .rd_ready      (rd_ready),
       .wr_ready      (wr_ready),
+      .rd_soon       (rd_soon),
+      .wr_soon       (wr_soon),
       .refpb_ready   (refpb_ready),
+      .refpb_spaced  (refpb_spaced),
       .prea_ready    (prea_ready),
       .refab_ready   (refab_ready)
   );
@@ -94,6 +106,7 @@ module hbc_pc_sched
   hbc_row_op_e              ref_op;
   logic        [BANK_W-1:0] scan_bank;
   logic                     scan_busy;
+  logic                     queue_idle;
   logic                     ref_block;
   logic                     ref_issue;
 
@@ -105,9 +118,11 @@ module hbc_pc_sched
       .pullin_limit  (cfg_refresh.pullin_limit),
       .ref_tick      (ref_tick),
       .scan_busy     (scan_busy),
+      .queue_idle    (queue_idle),
       .bank_open     (bank_open),
       .bank_row_ready(bank_row_ready),
       .refpb_ready   (refpb_ready),
+      .refpb_spaced  (refpb_spaced),
       .prea_ready    (prea_ready),
       .refab_ready   (refab_ready),
       .ref_issue     (ref_issue),
@@ -122,6 +137,7 @@ module hbc_pc_sched
   logic [DEPTH-1:0] enq_row_match;
   logic [DEPTH-1:0] enq_line_match;
   logic [DEPTH-1:0] row_bank_match;
+  logic [DEPTH-1:0] act_row_match;
   logic [DEPTH-1:0] col_bank_match;
   logic [DEPTH-1:0] scan_bank_match;
 
@@ -131,6 +147,7 @@ module hbc_pc_sched
       enq_row_match[i]   = (entry_q[i].bank == enq_req.bank) && (entry_q[i].row == enq_req.row);
       enq_line_match[i]  = enq_row_match[i] && (entry_q[i].col == enq_req.col);
       row_bank_match[i]  = (entry_q[i].bank == row_cmd.bank);
+      act_row_match[i]   = row_bank_match[i] && (entry_q[i].row == row_cmd.row);
       col_bank_match[i]  = (entry_q[i].bank == col_cmd.bank);
       scan_bank_match[i] = (entry_q[i].bank == scan_bank);
     end
@@ -140,16 +157,20 @@ module hbc_pc_sched
   assign scan_busy = ((entry_valid_q & scan_bank_match) != '0)
                   || (enq_valid && (enq_req.bank == scan_bank));
 
+  assign queue_idle = (entry_valid_q == '0) && !enq_valid;
+
   // HIT BITS
-  // An ACT sets the hit bit of the entry that caused it, at the decision. A PRE
-  // or PREA clears the hit bits of its banks from the command register, together
-  // with the bank state. Other queued entries of the new row are served as misses.
+  // An ACT sets the hit bit of the entry that caused it at the decision, and of
+  // every other queued entry of that row from the command register. A PRE or
+  // PREA clears the hit bits of its banks from the command register.
   logic             row_all;
   logic [DEPTH-1:0] hit_clear;
+  logic [DEPTH-1:0] hit_set;
 
   assign row_all = row_cmd.valid && ((row_cmd.op == ROW_PREA) || (row_cmd.op == ROW_REFAB));
   assign hit_clear = {DEPTH{row_cmd.valid && (row_cmd.op == ROW_PREA)}}
                    | ({DEPTH{row_cmd.valid && (row_cmd.op == ROW_PRE)}} & row_bank_match);
+  assign hit_set = {DEPTH{row_cmd.valid && (row_cmd.op == ROW_ACT)}} & act_row_match;
 
   // ENQUEUE
   logic [DEPTH-1:0] free_slots;
@@ -165,7 +186,6 @@ module hbc_pc_sched
   logic             pick_act;
   logic [DEPTH-1:0] col_issue;
   logic [DEPTH-1:0] act_issue;
-  logic             col_go;
   logic [IDX_W-1:0] col_issue_idx;
 
   assign free_slots = ~entry_valid_q;
@@ -217,7 +237,7 @@ module hbc_pc_sched
           if (col_issue[i]) begin
             entry_valid_q[i] <= 1'b0;
           end
-          entry_hit_q[i] <= (entry_hit_q[i] && !hit_clear[i]) || act_issue[i];
+          entry_hit_q[i] <= (entry_hit_q[i] && !hit_clear[i]) || act_issue[i] || hit_set[i];
           if (col_go && (entry_wait_idx_q[i] == col_issue_idx)) begin
             entry_wait_q[i] <= 1'b0;
           end
@@ -263,6 +283,7 @@ module hbc_pc_sched
   logic [NUM_BANKS-1:0] bank_row_ok;
   logic [    DEPTH-1:0] s1_col_cand;
   logic [    DEPTH-1:0] s1_row_cand;
+  logic [    DEPTH-1:0] s1_col_soon;
   logic [    DEPTH-1:0] cand_scope;
   logic [    DEPTH-1:0] mode_match;
   logic                 rd_cand_next;
@@ -275,17 +296,20 @@ module hbc_pc_sched
     for (int i = 0; i < DEPTH; i++) begin
       logic                 ready_base;
       logic [NUM_BANKS-1:0] bank_onehot;
-      ready_base     = entry_valid_q[i] && !entry_wait_q[i];
-      bank_onehot    = NUM_BANKS'(1) << entry_q[i].bank;
+      logic [     BG_W-1:0] group;
+      ready_base = entry_valid_q[i] && !entry_wait_q[i];
+      bank_onehot = NUM_BANKS'(1) << entry_q[i].bank;
+      group = entry_q[i].bank[BANK_W-1-:BG_W];
       s1_col_cand[i] = ready_base && entry_hit_q[i] && ((bank_onehot & bank_col_ready) != '0);
       s1_row_cand[i] = ready_base && !entry_hit_q[i] && ((bank_onehot & bank_row_ok) != '0);
+      s1_col_soon[i] = s1_col_cand[i] && !col_issue[i] && (entry_write[i] ? wr_soon : rd_soon[group]);
     end
   end
 
   assign cand_scope = s1_aged_q ? s1_oldest_q : '1;
-  assign rd_cand_next = ((s1_col_cand & ~entry_write & cand_scope) != '0)
+  assign rd_cand_next = ((s1_col_soon & ~entry_write & cand_scope) != '0)
                      && (s1_aged_q || !mode_write_q) && !ref_block;
-  assign wr_cand_next = ((s1_col_cand & entry_write & cand_scope) != '0)
+  assign wr_cand_next = ((s1_col_soon & entry_write & cand_scope) != '0)
                      && (s1_aged_q || mode_write_q) && !ref_block;
 
   // AGE CAP
@@ -303,8 +327,8 @@ module hbc_pc_sched
       s1_oldest_q    <= '0;
       s1_aged_q      <= 1'b0;
       s1_age_count_q <= '0;
-      s1_rd_any_q    <= 1'b0;
-      s1_wr_any_q    <= 1'b0;
+      s1_rd_live_q   <= 1'b0;
+      s1_wr_live_q   <= 1'b0;
       s1_pre_block_q <= 1'b0;
       rd_cand        <= 1'b0;
       wr_cand        <= 1'b0;
@@ -312,8 +336,8 @@ module hbc_pc_sched
       s1_col_cand_q  <= s1_col_cand;
       s1_row_cand_q  <= s1_row_cand;
       s1_oldest_q    <= age_oldest[SEL_VALID];
-      s1_rd_any_q    <= (((s1_col_cand | s1_row_cand) & ~entry_write) != '0);
-      s1_wr_any_q    <= (((s1_col_cand | s1_row_cand) & entry_write) != '0);
+      s1_rd_live_q   <= (((s1_col_cand | s1_row_cand) & ~entry_write) != '0);
+      s1_wr_live_q   <= (((s1_col_cand | s1_row_cand) & entry_write) != '0);
       s1_pre_block_q <= ((s1_col_cand & mode_match) != '0) && !s1_aged_q;
       rd_cand        <= rd_cand_next;
       wr_cand        <= wr_cand_next;
@@ -355,9 +379,8 @@ module hbc_pc_sched
 
   // STAGE 2 PICK
   // The oldest eligible hit wins, else the oldest eligible miss.
-  hbc_pc_req_t pick_entry;
-  logic        pick_row;
-  logic        pick_pre;
+  logic pick_row;
+  logic pick_pre;
 
   assign pick_col = (col_elig != '0);
   assign pick_req = pick_col ? col_elig : row_elig;
@@ -425,10 +448,14 @@ module hbc_pc_sched
   end
 
   // READ AND WRITE BATCHING
+  // Write mode is left after 15 cycles with no live write, even with the pool
+  // nearly full. A write can wait on a same-line read or a refreshing bank for
+  // much longer than that, and the reads would idle meanwhile.
   logic               oldest_write;
   logic               aged_write;
   logic               aged_read;
   logic [WATER_W-1:0] write_level;
+  logic               write_stalled;
   logic               to_write;
   logic               to_read;
 
@@ -436,23 +463,30 @@ module hbc_pc_sched
   assign aged_write = s1_aged_q && oldest_write;
   assign aged_read = s1_aged_q && !oldest_write;
   assign write_level = WATER_W'(write_count_q);
+  assign write_stalled = (write_stall_q == '1) && s1_rd_live_q;
 
-  assign to_write = aged_write || (!aged_read && (write_level != '0)
+  assign to_write = aged_write || (!aged_read && s1_wr_live_q
                  && ((write_level >= WATER_W'(cfg_sched.write_high)) || pool_near_full
-                  || (!s1_rd_any_q && s1_wr_any_q)));
-  assign to_read = aged_read || (!aged_write && ((write_level == '0)
+                  || !s1_rd_live_q));
+  assign to_read = aged_read || (!aged_write && ((write_level == '0) || write_stalled
                  || (!pool_near_full && ((write_level <= WATER_W'(cfg_sched.write_low))
-                  || (!s1_wr_any_q && s1_rd_any_q)))));
+                  || (!s1_wr_live_q && s1_rd_live_q)))));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode_write_q  <= 1'b0;
       write_count_q <= '0;
+      write_stall_q <= '0;
     end else begin
       mode_write_q <= mode_write_q ? !to_read : to_write;
       if ((enq_fire && enq_req.is_write) != (col_go && pick_entry.is_write)) begin
         write_count_q <= (enq_fire && enq_req.is_write) ? write_count_q + 1'b1
                                                         : write_count_q - 1'b1;
+      end
+      if (!mode_write_q || s1_wr_live_q) begin
+        write_stall_q <= '0;
+      end else if (write_stall_q != '1) begin
+        write_stall_q <= write_stall_q + 1'b1;
       end
     end
   end

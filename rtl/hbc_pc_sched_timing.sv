@@ -13,13 +13,18 @@ module hbc_pc_sched_timing
     input  logic                         col_valid,
     input  logic                         col_write,
     input  logic        [    BANK_W-1:0] col_bank,
+    input  logic                         col_next_valid,  // decided in this cycle
+    input  logic                         col_next_write,
     output logic        [ NUM_BANKS-1:0] bank_open,
     output logic        [ NUM_BANKS-1:0] bank_row_ready,
     output logic        [ NUM_BANKS-1:0] bank_col_ready,
     output logic        [NUM_GROUPS-1:0] act_ready,
     output logic        [NUM_GROUPS-1:0] rd_ready,
     output logic        [NUM_GROUPS-1:0] wr_ready,
+    output logic        [NUM_GROUPS-1:0] rd_soon,
+    output logic                         wr_soon,
     output logic                         refpb_ready,
+    output logic                         refpb_spaced,
     output logic                         prea_ready,
     output logic                         refab_ready
 );
@@ -173,9 +178,12 @@ module hbc_pc_sched_timing
     end
   end
 
+  // tRCD is tested one cycle ahead, because only the registered stage-1
+  // candidates reach the RD or WR decision.
   always_comb begin
     for (int k = 0; k < ACT_DEPTH; k++) begin
-      act_rcd_met[k] = (act_age_q[k] >= cfg_timing.rcd);
+      act_rcd_met[k] = ((SINCE_W + 1)'(act_age_q[k]) + (SINCE_W + 1)'(1)
+                     >= (SINCE_W + 1)'(cfg_timing.rcd));
       act_rrd_met[k] = (act_age_q[k] >= cfg_timing.rrd_l);
     end
   end
@@ -296,6 +304,39 @@ module hbc_pc_sched_timing
     end
   end
 
+  // TURNAROUND TWO CYCLES AHEAD
+  // A candidate flag becomes a lane grant two cycles later, so the flags test
+  // the turnaround ages of that cycle. A WR decided now or on the bus rules out
+  // a RD then, because every WR to RD spacing is at least WL + 2.
+  logic [  WTR_W:0] wr_age_ahead;
+  logic [  WTR_W:0] wr_prev_age_ahead;
+  logic [SINCE_W:0] rd_age_ahead;
+  logic             wr_close;
+
+  assign wr_age_ahead = (WTR_W + 1)'(wr_age_q) + (WTR_W + 1)'(2);
+  assign wr_prev_age_ahead = (WTR_W + 1)'(wr_prev_age_q) + (WTR_W + 1)'(2);
+  assign wr_close = (col_next_valid && col_next_write) || (col_valid && col_write);
+
+  always_comb begin
+    if (col_next_valid && !col_next_write) begin
+      rd_age_ahead = (SINCE_W + 1)'(2);
+    end else if (col_valid && !col_write) begin
+      rd_age_ahead = (SINCE_W + 1)'(3);
+    end else begin
+      rd_age_ahead = (SINCE_W + 1)'(rd_age_q) + (SINCE_W + 1)'(2);
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      rd_soon[g] = !wr_close && (wr_age_ahead >= (WTR_W + 1)'(spacing_wtr_s))
+                && (wr_prev_age_ahead >= (WTR_W + 1)'(spacing_wtr_any))
+                && ((wr_group_q != BG_W'(g)) || (wr_age_ahead >= (WTR_W + 1)'(spacing_wtr_l)));
+    end
+  end
+
+  assign wr_soon = (rd_age_ahead >= (SINCE_W + 1)'(cfg_timing.rtw));
+
   always_comb begin
     logic all_pre_ready;
     logic all_waits_done;
@@ -305,11 +346,13 @@ module hbc_pc_sched_timing
       all_pre_ready  = all_pre_ready && (!bank_open_q[b] || wait_done(bank_wait_q[b]));
       all_waits_done = all_waits_done && wait_done(bank_wait_q[b]);
     end
-    prea_ready  = all_pre_ready && !row_valid && !col_valid && !rfc_busy;
+    prea_ready = all_pre_ready && !row_valid && !col_valid && !rfc_busy;
     // Closed banks count down tRP after PRE and tRFCpb after REFpb, which are
     // exactly the two spacings REFab needs.
     refab_ready = (bank_open_q == '0) && all_waits_done && !row_valid && !col_valid && !rfc_busy;
     refpb_ready = (refpb_age_q >= cfg_timing.rrefd) && !row_refpb && !rfc_busy;
+    refpb_spaced = (refpb_age_q == '1) || ((SINCE_W + 2)'(refpb_age_q)
+                                          >= (SINCE_W + 2)'(cfg_timing.rfcpb[9:1]));
   end
 
 endmodule

@@ -9,9 +9,11 @@ module hbc_refresh
     input  logic        [          3:0] pullin_limit,
     input  logic                        ref_tick,
     input  logic                        scan_busy,       // a request to scan_bank is queued
+    input  logic                        queue_idle,      // no request queued or arriving
     input  logic        [NUM_BANKS-1:0] bank_open,
     input  logic        [NUM_BANKS-1:0] bank_row_ready,
     input  logic                        refpb_ready,
+    input  logic                        refpb_spaced,    // half tRFCpb since the last REFpb
     input  logic                        prea_ready,
     input  logic                        refab_ready,
     input  logic                        ref_issue,       // the request below went out
@@ -35,20 +37,26 @@ module hbc_refresh
   logic signed [ CMP_W-1:0] pullin_floor;
   logic signed [ CMP_W-1:0] postpone_ceiling;
   logic                     scan_over;
+  logic                     scan_ahead;
   logic                     scan_eligible;
   logic                     issue_refpb;
   logic                     issue_refab;
 
-  assign scan_bank        = scan_q;
+  assign scan_bank = scan_q;
 
   // SCAN OF ONE BANK PER CYCLE
   // Pull-in stops one short of the limit, so a forced REFab never pushes a bank past it.
+  // While requests are queued, a bank that owes nothing is refreshed only half a
+  // tRFCpb after the last REFpb. The refreshes after a tick then spread over the
+  // interval instead of taking most banks of a busy PC at once.
   // A bank owes the shared count less its own REFpbs, modulo 2^OWED_W.
-  assign scan_owed        = CMP_W'($signed(owed_base_q - paid_q[scan_q]));
-  assign pullin_floor     = CMP_W'(signed'(2)) - signed'(CMP_W'(pullin_limit));
+  assign scan_owed = CMP_W'($signed(owed_base_q - paid_q[scan_q]));
+  assign pullin_floor = CMP_W'(signed'(2)) - signed'(CMP_W'(pullin_limit));
   assign postpone_ceiling = signed'(CMP_W'(postpone_limit));
-  assign scan_over        = (scan_owed >= postpone_ceiling);
-  assign scan_eligible    = ref_enable && !force_q && !scan_busy && (scan_owed >= pullin_floor);
+  assign scan_over = (scan_owed >= postpone_ceiling);
+  assign scan_ahead = (scan_owed <= CMP_W'(signed'(0)));
+  assign scan_eligible    = ref_enable && !force_q && !scan_busy && (scan_owed >= pullin_floor)
+                         && (refpb_spaced || !scan_ahead || queue_idle);
 
   // The pointer stays only on a request that did not go out.
   always_ff @(posedge clk or negedge rst_n) begin

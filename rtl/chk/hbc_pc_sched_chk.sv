@@ -184,6 +184,13 @@ module hbc_pc_sched_chk
         || (row_cmd.valid && (row_cmd.op == ROW_ACT) && (row_cmd.bank == entry_q[i].bank)
             && (row_cmd.row == entry_q[i].row)));
 
+    // An ACT gives its hit bit to every entry of that row queued at the time.
+    a_act_shares_hit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      row_cmd.valid && (row_cmd.op == ROW_ACT) && entry_valid_q[i] && !col_issue[i]
+      && !(enq_fire && alloc_onehot[i]) && (entry_q[i].bank == row_cmd.bank)
+      && (entry_q[i].row == row_cmd.row) |=> entry_hit_q[i]);
+
     a_wait_target :
     assert property (@(posedge clk) disable iff (!rst_n)
       entry_valid_q[i] && entry_wait_q[i] |->
