@@ -146,7 +146,12 @@ entries that issue in the enqueue cycle.
 
 Reads and writes are batched. The scheduler switches to writes at the write high watermark, when a
 write passes the age cap, when no read is eligible, or when its lane's write pool is nearly full, and
-back to reads at the low watermark or when a read passes the age cap.
+back to reads at the low watermark or when a read passes the age cap. A PC enters write mode only
+when some write can issue and leaves it after 15 cycles in which none could, so a write that waits
+on a same-line read or a refreshing bank never stops the reads behind it.
+
+While requests are queued, a bank that owes no refresh is pulled in only half a tRFCpb after the
+last REFpb, which spreads the refreshes that follow a tick. An idle PC pulls in at full speed.
 
 As built, stage 2 issues at most one queue command per cycle on each bus, and a refresh row command
 can share a cycle with a column command. Some bank-group spacings are checked in a conservative

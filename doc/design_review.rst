@@ -19,64 +19,64 @@ covers the finding. Test names are those printed by ``make test`` unless a make 
      - A host write reads the table in stage 3 with its offset at the pointer, takes the old entry, is held in stage 4 and leaves after the copy and release with the old location. Later reads go to the new copy and the write is lost. With no hold, the same happens if the release falls in the cycle the write is in stage 3.
      - high
      - Both table entries travel to stage 4, where the hold check and the old or new choice are made in one cycle against that cycle's migration state. Location is computed in stage 5.
-     - TBD
+     - top_mig_pointer_sweep and top_mig_swap_tail (both builds), the Murphi pipeline model (``make model``)
    * - 2
      - With several buckets moving, the pointer counted offsets while the window held single lines. A line copied and slid out of the window went unheld while the pointer had not advanced, so a host write went to the old location after its copy.
      - high
      - Bucket-major walk with a done mask. Lines of the current bucket retire in order, the hold covers the pointer up to the highest offset started, and only the pointer passing a line releases it.
-     - TBD
+     - top_mig_eight_buckets, mig_large_eight_buckets, the Murphi messages model (``make model``)
    * - 3
      - A legal narrow INCR read (ARLEN 255, ARSIZE 2 bytes, inside 4 KB) needed 256 tracker entries against 128, so AR never fired and the port hung.
      - high
      - One tracker entry per line touched, at most 64 for a legal burst. Narrow beats in one line are served from its slot, and narrow write beats are merged per line.
-     - TBD
+     - bursts_directed (both builds), with ARLEN 255 narrow reads and writes, WRAP and FIXED
    * - 4
      - Bank 0 gets a row-hit stream while banks 1 to 15 are pulled in to the limit. The forced REFab for bank 0 pushes banks 1 to 15 past the pull-in limit at every tick.
      - medium
      - REFpb pulls a bank in only to one short of the limit, and a second REFab never precedes another tick.
-     - TBD
+     - sched_rowhit_refresh_hot, sched_hot_at_postpone_limit, top_mig_hot_at_postpone_limit, and the HBM model's bound check in every scheduler and top-level test
    * - 5
      - A line that passes the isolation check but falls outside every enabled region was dropped in the map with no completion. Its B and every later B stalled, and its tracker entry never landed.
      - high
      - The map returns an error completion to the ingress. A write line counts as admitted with DECERR, and a read line lands with DECERR and zero data.
-     - TBD
+     - region_miss and region_disable_live (both builds)
    * - 6
      - Staging-table writes during a migration, two staging entries on one slot, or a moving bucket sent to a slot that another bucket is still leaving, each overwrote lines not yet copied.
      - high
      - Staging writes are refused while a migration runs. A start is refused, with an error status, if entries share a slot or a target slot is in use in the current table.
-     - TBD
+     - top_mig_swap_region_full, top_mig_two_bucket_swap, top_mig_staging_write_busy, mig_large_refuse_* and mig_small_one_stack_refusals
    * - 7
      - Stage 1 eligibility is a cycle old. A WR issues at t and a PRE to the same bank at t+1 inside tWR, a REFpb is followed by an ACT inside tRFCpb, and an entry issues twice.
      - high
      - Stage 2 masks banks commanded in the previous cycle or on the other bus in this cycle, and entries issued in the previous cycle. Per-bank down-counters include tWR and tRTP.
-     - TBD
+     - sched_twr_pre, sched_refpb_act, sched_register_sensitivity, and the HBM model in every test
    * - 8
      - A read to line X is enqueued in the cycle an older write to X issues and frees its slot. The read records a wait on the freed slot, a later write to X reuses the slot and waits for the read, and the two wait for each other forever.
      - high
      - The enqueue compare masks entries issuing in that cycle. A new entry's row-hit bit uses the bank state after this cycle's row command.
-     - TBD
+     - sched_same_line_wrw, sched_near_full_war
    * - 9
      - One map pipeline per port carries one line per cycle, but the bandwidth target needs 0.9 reads and 0.45 writes per cycle, so reads top out at 0.67.
      - high
      - A read and a write map pipeline per port, each with its own table read port, and one more for migration.
-     - TBD
+     - perf_full (R 0.918 to 0.927 beats per cycle per port)
    * - 10
      - In-order return FIFO drains from 16 lanes into 4 ports cap each port near 0.88 lines per cycle through head-of-line blocking.
      - high
      - A tag queue per destination in each lane's return FIFO, a round-robin grant per destination, and one accepted grant per lane per cycle.
-     - TBD
+     - perf_full, with the R rate reported per port
    * - 11
      - A scheduler with per-bank open-row registers and per-entry age counters comes to about 7,000 cells against 6,000.
      - high
      - An open bit per bank, a new entry's row hit inferred from queued hit entries, and one age counter for the oldest entry.
-     - TBD
+     - ``make synth-pc``: 11,641 cells, target missed, listed as a known issue
    * - 12
      - Stage 2 held the lane's cross-PC round-robin and its grant fan-out, about 2.75 ns against 2.5 ns.
      - high
      - The lane arbitrates on registered stage-1 candidate flags and returns a registered grant that stage 2 only ANDs in.
-     - TBD
+     - ``make synth-pc``: +418 ps at the slow corner. ``make synth``: every unit meets 400 MHz
    * - 13
      - Under uniformly random reads the share that finds its bank refreshing equals the refresh duty (about 8% at the hot rate with HBM3-class tRFCpb), so at light load p99 rises by about 20% to 30%.
      - high
      - No scheduling order removes it. Refresh goes to idle banks, ready reads return oldest first, and the target is measured on the bandwidth workload it is paired with. The light-load figure is reported beside it, and a miss is listed as a known issue.
-     - TBD
+     - perf_full (p99 0% above refresh off) and perf_half (+20%, listed as a known issue)

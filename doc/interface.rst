@@ -531,7 +531,8 @@ Scheduling parameters
 
 The PC scheduler stays in read mode until the queued write count reaches the high watermark, a write
 passes the age cap, no read is eligible, or the lane's write pool holds 12 or more of its 16 lines.
-It returns to reads at the low watermark or when a read passes the age cap. The oldest entry of a
+It enters write mode only when some write can issue, and returns to reads at the low watermark,
+when a read passes the age cap, or after 15 cycles in which no write could issue. The oldest entry of a
 queue is issued ahead of row hits once it has waited the age cap.
 
 Where requests meet

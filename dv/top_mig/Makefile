@@ -7,7 +7,8 @@ ROOT    := $(abspath ../..)
 OUT     := $(ROOT)/build/top_mig/$(BUILD)
 FLIST   := $(ROOT)/rtl/hbc_$(BUILD).f
 CHKLIST := $(wildcard $(ROOT)/rtl/hbc_chk.f)
-MODEL   := $(OUT)/Vhbc_top__ALL.a
+MODEL_DIR := $(ROOT)/build/top/$(BUILD)
+MODEL   := $(MODEL_DIR)/Vhbc_top__ALL.a
 BINARY  := $(OUT)/hbc_top_mig_tb
 VROOT   := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 
@@ -22,24 +23,17 @@ ifeq ($(BUILD),small)
 BUILD_DEFINE := -DHBC_BUILD_SMALL
 endif
 
-VFLAGS := --cc -Wall -Wno-fatal --assert --x-assign unique --x-initial unique \
-          --top-module hbc_top --output-split 20000 -Mdir $(OUT)
-
-# The model and the testbench are built apart, so a testbench edit does not verilate the RTL again.
 TB_FLAGS := -std=c++17 -O2 $(BUILD_DEFINE) -faligned-new -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 -DVM_TRACE=0 \
             -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0 \
-            -I$(OUT) -I$(VROOT)/include -I$(VROOT)/include/vltstd -I$(COMMON) -I$(ROOT)/dv/top -I$(ROOT)/dv/top_mig
+            -I$(MODEL_DIR) -I$(VROOT)/include -I$(VROOT)/include/vltstd -I$(COMMON) -I$(ROOT)/dv/top -I$(ROOT)/dv/top_mig
 
 .PHONY: build run list clean
 
 build: $(BINARY)
 
+# The Verilated model is the one the top-level bench builds, so the RTL is verilated once per build.
 $(MODEL): $(RTL) $(FLIST)
-	@mkdir -p $(OUT)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FLIST) $(if $(CHKLIST),-f $(CHKLIST)) >$(OUT)/verilate.log 2>&1 \
-	  || (tail -n 40 $(OUT)/verilate.log; exit 1)
-	$(MAKE) -s -C $(OUT) -f Vhbc_top.mk -j $(JOBS) OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1 \
-	  Vhbc_top__ALL.a verilated.o verilated_threads.o >$(OUT)/model.log 2>&1 || (tail -n 40 $(OUT)/model.log; exit 1)
+	$(MAKE) -s -C $(ROOT)/dv/top build BUILD=$(BUILD)
 
 $(OUT)/tb/%.o: $(ROOT)/dv/top_mig/%.cpp $(HEADERS) $(MODEL)
 	@mkdir -p $(OUT)/tb
@@ -54,7 +48,7 @@ $(OUT)/tb/%.o: $(COMMON)/%.cpp $(HEADERS) $(MODEL)
 	$(CXX) $(TB_FLAGS) -c -o $@ $<
 
 $(BINARY): $(OBJECTS) $(MODEL)
-	$(CXX) -o $@ $(OBJECTS) $(MODEL) $(OUT)/verilated.o $(OUT)/verilated_threads.o -pthread -latomic
+	$(CXX) -o $@ $(OBJECTS) $(MODEL) $(MODEL_DIR)/verilated.o $(MODEL_DIR)/verilated_threads.o -pthread -latomic
 
 run: $(BINARY)
 	@bash $(ROOT)/dv/top_mig/run_tests.sh $(BINARY) $(BUILD) $(JOBS)
