@@ -76,11 +76,12 @@ counted.
 | copy rate of one migration at the reset rate cap | 10% of one port or less | 0.059 lines per cycle idle, 0.021 under full host load | `make test` (top_mig_rate_cap) |
 | PC scheduler with refresh slice, cells | under 6,000 | 11,641 | `make synth-pc` |
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +418 ps | `make synth-pc` |
-| full large build, cells summed over units | none | 1.96 million | `make synth` |
-| full large build, worst setup slack of any unit at 400 MHz | 0 or more | +484 ps (PC scheduler) | `make synth` |
+| full large build, cells summed over units | none | 2.03 million | `make synth` |
+| full large build, worst setup slack of any unit at 400 MHz | 0 or more | +514 ps (PC scheduler) | `make synth` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
-flattened design did not fit the session. Paths between units are covered by the 20% input and
+flattened design did not fit the session. Its own Yosys flow counts the scheduler at 12,659 cells,
+and the flow of `make synth-pc` at 11,641. Paths between units are covered by the 20% input and
 output delay budget at every unit boundary, and the top level adds no logic between units.
 The perf figures above were measured on the final scheduler RTL with a bench built without the
 bound checkers. CI runs the same tests with the checkers compiled in and prints the figures in the
@@ -99,4 +100,5 @@ test log (`build/test_logs/top_large.log`).
 | The small build has no rebalancer test of its own, and the rebalancer has no unit testbench. | The rebalancer is tested at the top level in automatic mode (top_mig_auto_hot) and by the register test. |
 | The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads. | Larger models did not finish in five minutes. `model/README.md` lists what each leaves out. |
 | In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch. | Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot. |
+| Timing of the ingress read tracker is uncertain. | `make synth` shows +1,043 ps for the ingress, but a separate run with another mapping script and OpenROAD repair showed -511 ps on the tracker's free-entry and R pick loop. Neither run is placed, and the disagreement is not resolved. |
 | No synthesized netlist has been simulated. | Gate-level simulation belongs to the layout flow, which is not built yet. |
