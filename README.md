@@ -83,9 +83,8 @@ counted.
 flattened design did not fit the session. Its own Yosys flow counts the scheduler at 12,659 cells,
 and the flow of `make synth-pc` at 11,641. Paths between units are covered by the 20% input and
 output delay budget at every unit boundary, and the top level adds no logic between units.
-The perf figures above were measured on the final scheduler RTL with a bench built without the
-bound checkers. CI runs the same tests with the checkers compiled in and prints the figures in the
-test log (`build/test_logs/top_large.log`).
+The perf figures come from the CI run of `make test` on the final RTL, with the bound checkers
+compiled in, and are printed in `build/test_logs/top_large.log`.
 
 ## Known issues
 
