@@ -73,7 +73,8 @@ counted.
 | W beats per cycle per port, same run | 0.45 or more | 0.459 to 0.463 | `make test` (perf_full) |
 | p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 286 against 286 cycles (0%) | `make test` (perf_full) |
 | p99 read latency at half load, hot against off | reported beside it | 101 against 84 cycles (+20%) | `make test` (perf_half) |
-| copy rate of one migration at the reset rate cap | 10% of one port or less | 0.059 lines per cycle idle, 0.021 under full host load | `make test` (top_mig_rate_cap) |
+| copy rate of one migration at the reset rate cap | 10% of one port or less | 0.074 lines per cycle idle, 0.042 under full host load | `make test` (top_mig_rate_cap) |
+| host bandwidth lost while that migration runs | reported | R 0.103 beats per cycle summed over the four ports (2.8%), W unchanged | `make test` (top_mig_rate_cap) |
 | PC scheduler with refresh slice, cells | under 6,000 | 11,641 | `make synth-pc` |
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +418 ps | `make synth-pc` |
 | full large build, cells summed over units | none | 2.03 million | `make synth` |
@@ -83,8 +84,8 @@ counted.
 flattened design did not fit the session. Its own Yosys flow counts the scheduler at 12,659 cells,
 and the flow of `make synth-pc` at 11,641. Paths between units are covered by the 20% input and
 output delay budget at every unit boundary, and the top level adds no logic between units.
-The perf figures come from the CI run of `make test` on the final RTL, with the bound checkers
-compiled in, and are printed in `build/test_logs/top_large.log`.
+The perf and migration figures come from a CI run of `make test` on the final RTL, with the bound
+checkers compiled in, and are printed in `build/test_logs/top_large.log` and `top_mig_large.log`.
 
 ## Known issues
 
@@ -95,7 +96,7 @@ compiled in, and are printed in `build/test_logs/top_large.log`.
 | `make pnr`, `coverage`, `formal` and `mutants` are not built yet. | Not part of this work. The bound checkers carry the concurrent assertions, and the units' planted faults were run by hand, not by a make target. |
 | The ingress read tracker's oldest-first R pick is approximate. | The pick rotates from just past the youngest entry, so an old entry that the allocator skipped can lose to a younger one. |
 | Under a nearly full write pool, a PC in write mode drains all its writes once it has entered write mode. | It leaves write mode only after 15 cycles with no write able to go. |
-| The host bandwidth loss during a migration is not reported as a figure. | The two runs of top_mig_rate_cap did not see the same offered load, so the test prints MISSED "runs not comparable". |
+| The host bandwidth loss during a migration (0.103 R beats per cycle over all ports) is above 10% of one port. | The test prints it as MISSED against that figure. The requirement bounds the copy traffic, which is met, and the loss is reported beside it. |
 | The small build has no rebalancer test of its own, and the rebalancer has no unit testbench. | The rebalancer is tested at the top level in automatic mode (top_mig_auto_hot) and by the register test. |
 | The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads. | Larger models did not finish in five minutes. `model/README.md` lists what each leaves out. |
 | In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch. | Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot. |
