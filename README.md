@@ -101,4 +101,5 @@ checkers compiled in, and are printed in `build/test_logs/top_large.log` and `to
 | The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads. | Larger models did not finish in five minutes. `model/README.md` lists what each leaves out. |
 | In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch. | Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot. |
 | Timing of the ingress read tracker is uncertain. | `make synth` shows +1,043 ps for the ingress, but a separate run with another mapping script and OpenROAD repair showed -511 ps on the tracker's free-entry and R pick loop. Neither run is placed, and the disagreement is not resolved. |
+| `bash .ci/run` takes about 45 minutes against an aim of ten. | The Verilator compile of the large build takes 15 to 25 minutes, and the top-level tests of both builds follow it. |
 | No synthesized netlist has been simulated. | Gate-level simulation belongs to the layout flow, which is not built yet. |
