@@ -8,26 +8,30 @@ module hbc_addr_map_chk
     localparam int unsigned SPLIT_W = 1 + TAG_W + REGION_W + BUCKET_W + BOFF_W + 1,
     localparam int unsigned LOOKUP_W = SPLIT_W + 2 * $bits(hbc_table_entry_t)
 ) (
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        in_valid,
-    input hbc_line_req_t                               in_req,
-    input logic                                        in_ready,
-    input hbc_mig_state_t                              mig_state,
-    input logic           [NUM_STACKS-1:0][OUT_CH-1:0] out_valid,
-    input logic           [NUM_STACKS-1:0][OUT_CH-1:0] out_ready,
-    input hbc_mem_req_t                                out_req,
-    input hbc_wline_t                                  out_line,
-    input logic                                        err_valid,
-    input logic           [           1:0]             epoch_busy,
-    input logic                                        in_fire,
-    input logic                                        in_accept,
-    input logic                                        valid_s3_q,
-    input logic                                        s3_leave,
-    input logic                                        stage4_hold,
-    input logic                                        choose_staging,
-    input logic           [  LOOKUP_W-1:0]             lookup_s3_q,
-    input logic                                        out_fire
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic                                                    in_valid,
+    input hbc_line_req_t                                           in_req,
+    input logic                                                    in_ready,
+    input hbc_region_cfg_t  [  NUM_REGIONS-1:0]                    cfg_region,
+    input hbc_table_entry_t [  NUM_REGIONS-1:0][TABLE_ENTRIES-1:0] cfg_cur_table,
+    input hbc_table_entry_t [TABLE_ENTRIES-1:0]                    cfg_stage_table,
+    input hbc_mig_state_t                                          mig_state,
+    input logic             [   NUM_STACKS-1:0][       OUT_CH-1:0] out_valid,
+    input logic             [   NUM_STACKS-1:0][       OUT_CH-1:0] out_ready,
+    input hbc_mem_req_t                                            out_req,
+    input hbc_wline_t                                              out_line,
+    input logic                                                    err_valid,
+    input logic             [              1:0]                    epoch_busy,
+    input logic                                                    in_fire,
+    input logic                                                    in_accept,
+    input logic                                                    valid_s3_q,
+    input logic                                                    s3_leave,
+    input logic                                                    stage4_hold,
+    input logic                                                    choose_staging,
+    input logic             [     LOOKUP_W-1:0]                    lookup_s3_q,
+    input hbc_table_entry_t                                        chosen_entry,
+    input logic                                                    out_fire
 );
 
   localparam int unsigned MAX_INFLIGHT = 5;  // skid and four pipeline registers
@@ -74,6 +78,22 @@ module hbc_addr_map_chk
       end
     end
   end
+
+  // REFERENCE ENTRY
+  // The entry is taken from the tables of the cycle in which the request leaves,
+  // whatever cycle the pipeline read them in.
+  hbc_table_entry_t ref_cur_entry;
+  hbc_table_entry_t ref_stage_entry;
+  hbc_table_entry_t ref_entry;
+  logic             ref_use_staging;
+  logic             region_enabled;
+
+  assign ref_cur_entry = cfg_cur_table[held.region][held.bucket];
+  assign ref_stage_entry = (mig_state.active && (held.region == mig_state.region)) ?
+      cfg_stage_table[held.bucket] : ref_cur_entry;
+  assign ref_use_staging = MIGRATION ? held.use_staging : ref_staging;
+  assign ref_entry = ref_use_staging ? ref_stage_entry : ref_cur_entry;
+  assign region_enabled = cfg_region[held.region].enable;
 
   // SHADOW COUNTS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -181,6 +201,14 @@ module hbc_addr_map_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         s3_leave |-> (choose_staging == ref_staging));
   end
+
+  // ENTRY OF THE LEAVING CYCLE
+  // A TABLE write may change a disabled region under a request that matched it
+  // earlier, so only enabled regions are checked. Their tables change only at
+  // a table swap.
+  a_entry_of_this_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (s3_leave && region_enabled) |-> (chosen_entry == ref_entry));
 
   // OCCUPANCY AND EPOCHS
   a_inflight_bound :
