@@ -2,24 +2,27 @@
 module hbc_migrate_chk
   import hbc_pkg::*;
 (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input hbc_rebal_cfg_t                                       cfg_rebal,
-    input hbc_mig_state_t                                       mig_state,
-    input logic                                                 mig_busy,
-    input logic                                                 mig_swap,
-    input logic                                                 evt_mig_done,
-    input logic                                                 evt_mig_refused,
-    input logic                                                 map_valid,
-    input logic                                                 map_ready,
-    input hbc_line_req_t                                        map_req,
-    input hbc_wline_t                                           map_line,
-    input logic                                                 map_use_staging,
-    input logic           [          NUM_STACKS-1:0]            adm_wr_valid,
-    input logic           [          NUM_STACKS-1:0][TAG_W-1:0] adm_wr_tag,
-    input logic                                                 ret_valid,
-    input logic           [               TAG_W-1:0]            ret_tag,
-    input logic           [2*NUM_PORTS+NUM_STACKS:0][      1:0] epoch_busy
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input hbc_rebal_cfg_t                                                 cfg_rebal,
+    input hbc_region_cfg_t  [         NUM_REGIONS-1:0]                    cfg_region,
+    input hbc_table_entry_t [         NUM_REGIONS-1:0][TABLE_ENTRIES-1:0] cfg_cur_table,
+    input hbc_table_entry_t [       TABLE_ENTRIES-1:0]                    cfg_stage_table,
+    input hbc_mig_state_t                                                 mig_state,
+    input logic                                                           mig_busy,
+    input logic                                                           mig_swap,
+    input logic                                                           evt_mig_done,
+    input logic                                                           evt_mig_refused,
+    input logic                                                           map_valid,
+    input logic                                                           map_ready,
+    input hbc_line_req_t                                                  map_req,
+    input hbc_wline_t                                                     map_line,
+    input logic                                                           map_use_staging,
+    input logic             [          NUM_STACKS-1:0]                    adm_wr_valid,
+    input logic             [          NUM_STACKS-1:0][        TAG_W-1:0] adm_wr_tag,
+    input logic                                                           ret_valid,
+    input logic             [               TAG_W-1:0]                    ret_tag,
+    input logic             [2*NUM_PORTS+NUM_STACKS:0][              1:0] epoch_busy
 );
 
   localparam int unsigned WINDOW = 4;
@@ -210,6 +213,24 @@ module hbc_migrate_chk
 
   a_token_available :
   assert property (@(posedge clk) disable iff (!rst_n) line_start |-> (tokens_q >= TOKEN_W'(256)));
+
+  // START
+  // A request that read its entries before the start may choose in the first
+  // active cycle, so the walk must open with no hold and with exactly the
+  // unmoved buckets done.
+  logic [TABLE_ENTRIES-1:0] unmoved;
+
+  always_comb begin
+    for (int b = 0; b < TABLE_ENTRIES; b++) begin
+      unmoved[b] = !cfg_region[mig_state.region].enable ||
+          (cfg_stage_table[b] == cfg_cur_table[mig_state.region][b]);
+    end
+  end
+
+  a_start_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mig_state.active && !active_prev_q) |->
+      (!mig_state.hold_valid && (mig_state.ptr == '0) && (mig_state.done == unmoved)));
 
   // SWAP
   a_swap_all_done :
