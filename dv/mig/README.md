@@ -34,3 +34,14 @@ Expected values come from these models and the choice rule, never from the desig
 | one_stack_refusals | the same tables, code 2 for a target of 127 in use, code 1 for two entries on slot 90, then an accepted start |
 
 Every test runs in both builds. Staging targets are drawn at random from the slots below the budget that neither table uses, so in the small build, whose current table fills slots 0..63 of its only stack, every moving bucket lands in 64..127. The engine itself does not see the budget, which the register block enforces on TABLE and STAGING writes.
+
+## Address map around a swap or a start
+
+A second testbench drives `hbc_addr_map` alone, with its bound checker, from a scripted migration state that follows the engine cycle by cycle. It builds and runs with the same `make run`. Region 2 migrates and region 5 never does, and both have 16 offsets per bucket. Host reads and writes arrive in most cycles. The router input stalls for 0 to 10 cycles at every offset from 6 cycles before the event to 2 after it, so requests wait in stages 3 and 4 across the event. The bench computes each output's stack, PC, bank, row and column from the location formulas and compares them.
+
+| test | what it covers |
+|---|---|
+| map_swap | The last bucket is walked with a hold, then done, the swap pulses and the two tail cycles follow. Requests go only to copied or held lines, so every one must end at its staging entry. |
+| map_start | The staging table is written 1 to 8 cycles before the engine turns active with no hold, the pointer at 0 and a stale bucket. Nothing is copied, so every request must end at its current entry. |
+
+Each test runs 81 events in both builds. The start test leaves far less time between the staging write and the start than the register block allows, so it checks the map alone and not the register lock.
