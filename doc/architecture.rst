@@ -209,9 +209,21 @@ in one cycle. A token bucket caps the copy rate.
 The start check reads the 64 staging entries one per cycle against bitmaps of the slots in use on
 each stack, so it takes about 70 cycles. A region has up to 128 slots on each stack. A region that
 lives wholly on one stack uses 64 of them, so its budget must exceed 64 for it to migrate within
-that stack, which is the only kind of migration the small build has. After the swap the engine
-stays active, with every bucket marked done, for two more cycles, so a request that read the tables
-before the swap still picks the new entry in stage 4.
+that stack, which is the only kind of migration the small build has.
+
+A request reads the tables in one cycle and makes its choice in the next, so both events that change
+what stage 4 sees need care:
+
+- At the swap the current table changes. The engine stays active, with every bucket marked done, for
+  two more cycles, so a request that read the tables before the swap still picks the new entry.
+- At a start only the migration state changes. STAGING and MIG_REGION are locked from the accepted
+  MIG_CTRL write, and the walk opens with no hold and only the unmoved buckets done, whose two entries
+  are equal. A request that read its entries before the start therefore picks the same entry whichever
+  state it sees.
+
+The map checker asserts the rule itself. Every request that leaves stage 4 for an enabled region
+carries the entry that the tables and the migration state of that cycle give, whenever it read them.
+The engine checker asserts the swap tail and the opening state of the walk.
 
 Budgets
 -------

@@ -552,6 +552,13 @@ Host access against a line being migrated
   Invisible. A read returns the same data as without the migration, and a write is kept exactly once.
   The host access may be held for some cycles while its line is copied.
 
+Host access in flight at a migration start or a table swap
+  Invisible as well, with no window around either event. Whatever the cycle of a line's address
+  handshake relative to the accepted MIG_CTRL write or to the swap, and however long the line waits
+  inside the block, a write lands where every later read of that line looks, and the rules of Same
+  host, same line hold across both events. This also holds when the next migration gives a slot
+  that the swap freed to another bucket. Neither event holds or delays a host access.
+
 Two requesters on one PC queue, lane or reorder slot
   Order between different requesters, and between a port's read and write channels, is free. Inside
   a PC queue, same-line order is kept (read after write, write after read, write after write) and
