@@ -510,9 +510,15 @@ Refresh
 ~~~~~~~
 
 Each stack has a tick counter. It is held at 0 while CTRL bit 0 is clear or the stack's
-``hbm_phy_ready`` is low. Otherwise it counts one per cycle, and in the cycle it reaches period - 1
-a tick fires and the counter returns to 0 (it also returns to 0 if it already exceeds period - 1 when
-the period halves). The period is REF_TREFI, or REF_TREFI / 2 (rounded down) while the stack is hot.
+``hbm_phy_ready`` is low. Otherwise it counts one per cycle, and in a cycle in which it is at or past
+period - 1 a tick fires and the counter returns to 0. The period is REF_TREFI, or REF_TREFI / 2
+(rounded down) while the stack is hot, and the hot flag of the same cycle decides.
+
+The counter is past period - 1 only in the cycle the period halves. A stack that turns hot a hot
+period or more after its last tick therefore ticks in its first hot cycle, and once every hot period
+after that. With REF_TREFI at 1560, a stack that turns hot 1404 cycles after its last tick (0.9 of the
+cold period) ticks in that cycle and again 780 cycles later. A stack that cools keeps its count, so
+its next tick comes a cold period after the last one. Ticks are never less than a hot period apart.
 
 Every bank has an owed count, 0 at reset. A tick adds one to every bank of every PC of its stack,
 from the next cycle on. REFpb to a bank subtracts one from it, and REFab subtracts one from every bank

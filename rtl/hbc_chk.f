@@ -9,5 +9,6 @@ rtl/chk/hbc_migrate_chk.sv
 rtl/chk/hbc_pc_sched_chk.sv
 rtl/chk/hbc_rebalancer_chk.sv
 rtl/chk/hbc_refresh_chk.sv
+rtl/chk/hbc_refresh_tick_chk.sv
 rtl/chk/hbc_regs_chk.sv
 rtl/chk/hbc_stack_router_chk.sv

@@ -16,14 +16,16 @@ module hbc_refresh_tick
 
   assign running     = cfg_refresh.enable && phy_ready;
   assign period_last = (hot ? {1'b0, cfg_refresh.trefi[15:1]} : cfg_refresh.trefi) - 16'd1;
-  assign tick        = running && (count_q == period_last);
+
+  // A count already past the end when the period halves ticks at once. Restarting it instead would
+  // leave the stack up to three hot periods without a tick just after it needs the hot rate.
+  assign tick        = running && (count_q >= period_last);
 
   // PERIOD COUNTER
-  // A count already past the end when the period halves restarts without a tick.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (!running || (count_q >= period_last)) begin
+    end else if (!running || tick) begin
       count_q <= '0;
     end else begin
       count_q <= count_q + 16'd1;

@@ -414,19 +414,19 @@ void HbmPcModel::finish(uint64_t cycle) {
 }
 
 // REFRESH BOUNDS
-// The DUT tick may sit up to 2 cycles away from ours, so the postponement bound counts only ticks
-// at least 2 edges old and the pull-in bound counts refreshes at least 2 edges old.
+// The DUT tick may sit up to kTickTolerance cycles away from ours, so the postponement bound counts
+// only ticks and the pull-in bound only refreshes that are at least that many edges old.
 void HbmPcModel::check_bounds(int64_t t) {
   const HbmTiming& tm = *timing_;
-  refs_hist_[2] = refs_hist_[1];
-  refs_hist_[1] = refs_hist_[0];
+  for (int k = kTickTolerance; k > 0; k--) {
+    refs_hist_[size_t(k)] = refs_hist_[size_t(k - 1)];
+    ticks_hist_[size_t(k)] = ticks_hist_[size_t(k - 1)];
+  }
   refs_hist_[0] = refs_total_;
-  ticks_hist_[2] = ticks_hist_[1];
-  ticks_hist_[1] = ticks_hist_[0];
   ticks_hist_[0] = ticks_total_;
 
   for (int j = 0; j < kBanks; j++) {
-    int64_t late_owed = ticks_hist_[2] - refs_total_[j];
+    int64_t late_owed = ticks_hist_[kTickTolerance] - refs_total_[j];
     bool over = late_owed > tm.postpone_limit;
     if (over && !over_postpone_[j]) {
       char detail[160];
@@ -436,7 +436,7 @@ void HbmPcModel::check_bounds(int64_t t) {
     }
     over_postpone_[j] = over;
 
-    int64_t early_ahead = refs_hist_[2][j] - ticks_total_;
+    int64_t early_ahead = refs_hist_[kTickTolerance][j] - ticks_total_;
     over = early_ahead > tm.pullin_limit;
     if (over && !over_pullin_[j]) {
       char detail[160];
@@ -465,10 +465,9 @@ bool HbmTickModel::edge(bool refresh_enable, bool phy_ready, uint8_t temperature
   int period = hot_ ? (*trefi_ >> 1) : *trefi_;
   if (!refresh_enable || !phy_ready) {
     counter_ = 0;
-  } else if (counter_ == period - 1) {
+  } else if (counter_ >= period - 1) {
+    // also a count left past the end when the period halves
     tick = true;
-    counter_ = 0;
-  } else if (counter_ > period - 1) {
     counter_ = 0;
   } else {
     counter_++;

@@ -38,6 +38,8 @@ class HbmPcModel {
   static const int kCols = 16;
   static const int kBeatWords = 8;
   static const int kLineBytes = 64;
+  // Cycles by which the DUT tick may differ from the tick fed to refresh_tick().
+  static constexpr int kTickTolerance = 2;
 
   HbmPcModel(const std::string& name, const HbmTiming* timing);
 
@@ -128,12 +130,12 @@ class HbmPcModel {
   int64_t last_refab_;
   int col_row_;
 
-  // refresh credit history, three edges deep for the tick tolerance
+  // refresh credit history, deep enough for the tick tolerance
   int64_t ticks_total_;
   int pending_ticks_;
   std::array<int64_t, kBanks> refs_total_;
-  std::array<std::array<int64_t, kBanks>, 3> refs_hist_;
-  std::array<int64_t, 3> ticks_hist_;
+  std::array<std::array<int64_t, kBanks>, kTickTolerance + 1> refs_hist_;
+  std::array<int64_t, kTickTolerance + 1> ticks_hist_;
   std::array<bool, kBanks> over_postpone_;
   std::array<bool, kBanks> over_pullin_;
 
