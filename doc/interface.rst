@@ -196,7 +196,7 @@ device granules that the build lacks are unmapped.
    * - 0x210
      - THERM_STATUS
      - RO
-     - [1:0] hot flag per stack, [15:8] stack 0 code, [23:16] stack 1 code (synchronized)
+     - [1:0] hot flag per stack, [15:8] stack 0 code, [23:16] stack 1 code (the code last taken, as in Temperature)
    * - 0x300
      - MIG_CTRL
      - WO
@@ -386,10 +386,24 @@ whose target has no free slot is left as it is and reported in INT_STATUS bit 3.
 Temperature
 ~~~~~~~~~~~
 
-``hbm_temp[s]`` is an 8-bit code per stack and may change at any time. It passes a two-flop
-synchronizer. The stack's hot flag sets when the synchronized code is above THERM_CTRL's threshold and
-clears when it is below the threshold minus the hysteresis (taken as 0 if negative). A change at the
-input reaches the hot flag three cycles later. The hot flag halves the stack's refresh tick period.
+``hbm_temp[s]`` is an 8-bit code per stack, asynchronous to ``clk``. Each bit passes its own
+two-flop synchronizer, so the bits of one change can be taken in different cycles, and a code in
+transition can come out for a cycle as a mix of old and new bits (127 to 128 as 0 or 255). The block
+therefore takes a synchronized code only when it equals the one of the cycle before. The source must
+meet two rules:
+
+- The bits of one change reach the pins within half a cycle (1.25 ns) of one another, so the
+  synchronizers take them at most one cycle apart.
+- A change starts no sooner than three cycles after the previous change started.
+
+Under these rules a mixed code is never taken and every code is taken. The taken code is shown in
+THERM_STATUS, and the stack's hot flag is updated from it in the same cycle. The flag sets when the
+code is above THERM_CTRL's threshold and clears when it is below the threshold minus the hysteresis
+(taken as 0 if negative). A code first sampled at edge n, with every bit changing together, is seen
+in the hot flag and THERM_STATUS from edge n + 4. Where the bits of a change are sampled at edges n
+and n + 1, the new values are seen from edge n + 4 or n + 5, and the old ones hold until then. A
+THERM_CTRL write is applied to the code in force within two cycles. The hot flag halves the stack's
+refresh tick period.
 
 HBM command interface
 ---------------------

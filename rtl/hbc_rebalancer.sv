@@ -32,15 +32,20 @@ module hbc_rebalancer
   } visit_state_e;
 
   // TEMPERATURE AND HOT FLAGS
-  logic [             7:0] hot_low_mark;
-  logic [  NUM_STACKS-1:0] hot_q;
-  logic [8*NUM_STACKS-1:0] temp_async_flat;
-  logic [8*NUM_STACKS-1:0] temp_sync_flat;
+  logic [             7:0]      hot_low_mark;
+  logic [  NUM_STACKS-1:0]      hot_q;
+  logic [8*NUM_STACKS-1:0]      temp_async_flat;
+  logic [8*NUM_STACKS-1:0]      temp_sync_flat;
+  logic [  NUM_STACKS-1:0][7:0] temp_sample;  // synchronizer output
+  logic [  NUM_STACKS-1:0][7:0] temp_last_q;  // sample of the cycle before
+  logic [  NUM_STACKS-1:0][7:0] temp_code_q;  // accepted code
+  logic [  NUM_STACKS-1:0]      temp_agree;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_STACKS; s++) begin
       temp_async_flat[8*s+:8] = temperature[s];
-      temp_sync[s]            = temp_sync_flat[8*s+:8];
+      temp_sample[s]          = temp_sync_flat[8*s+:8];
+      temp_agree[s]           = (temp_sample[s] == temp_last_q[s]);
     end
   end
 
@@ -57,20 +62,31 @@ module hbc_rebalancer
   assign hot_low_mark = (cfg_rebal.hot_threshold > cfg_rebal.hysteresis) ?
                         (cfg_rebal.hot_threshold - cfg_rebal.hysteresis) : 8'd0;
 
+  // AGREEMENT FILTER
+  // Each bit has its own synchronizer, so a code in transition can come out for one cycle as a mix
+  // of old and new bits (127 to 128 as 0 or 255). A sample is used only when it equals the one
+  // before, and a mix lasts one cycle, so only whole codes reach the hot flag and THERM_STATUS.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hot_q <= '0;
+      temp_last_q <= '0;
+      temp_code_q <= '0;
+      hot_q       <= '0;
     end else begin
+      temp_last_q <= temp_sample;
       for (int unsigned s = 0; s < NUM_STACKS; s++) begin
-        if (temp_sync[s] > cfg_rebal.hot_threshold) begin
-          hot_q[s] <= 1'b1;
-        end else if (temp_sync[s] < hot_low_mark) begin
-          hot_q[s] <= 1'b0;
+        if (temp_agree[s]) begin
+          temp_code_q[s] <= temp_sample[s];
+          if (temp_sample[s] > cfg_rebal.hot_threshold) begin
+            hot_q[s] <= 1'b1;
+          end else if (temp_sample[s] < hot_low_mark) begin
+            hot_q[s] <= 1'b0;
+          end
         end
       end
     end
   end
 
+  assign temp_sync = temp_code_q;
   assign hot = hot_q;
 
   // VISIT STATE

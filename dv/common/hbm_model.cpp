@@ -455,7 +455,7 @@ HbmTickModel::HbmTickModel(const int* trefi, const int* hot_threshold, const int
 }
 
 void HbmTickModel::reset() {
-  sync1_ = sync2_ = 0;
+  sync1_ = sync2_ = last_ = code_ = 0;
   hot_ = false;
   counter_ = 0;
 }
@@ -473,13 +473,18 @@ bool HbmTickModel::edge(bool refresh_enable, bool phy_ready, uint8_t temperature
     counter_++;
   }
 
+  // a synchronized code counts only when it equals the one before
   int clear_level = *hot_threshold_ - *hysteresis_;
   if (clear_level < 0) clear_level = 0;
-  if (sync2_ > *hot_threshold_) {
-    hot_ = true;
-  } else if (sync2_ < clear_level) {
-    hot_ = false;
+  if (sync2_ == last_) {
+    code_ = sync2_;
+    if (sync2_ > *hot_threshold_) {
+      hot_ = true;
+    } else if (sync2_ < clear_level) {
+      hot_ = false;
+    }
   }
+  last_ = sync2_;
   sync2_ = sync1_;
   sync1_ = temperature;
   return tick;

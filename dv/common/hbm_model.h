@@ -153,7 +153,8 @@ class HbmPcModel {
   uint64_t acts_, reads_, writes_, refpb_, refab_, precharges_;
 };
 
-// Tick counter and hot flag of one stack, computed from the temperature input as the RTL must.
+// Tick counter, hot flag and accepted code of one stack, computed from the temperature input as the
+// RTL must.
 class HbmTickModel {
  public:
   HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis);
@@ -161,13 +162,14 @@ class HbmTickModel {
   // Inputs of this cycle. Returns true in the cycle a tick fires.
   bool edge(bool refresh_enable, bool phy_ready, uint8_t temperature);
   bool hot() const { return hot_; }
+  uint8_t code() const { return code_; }
   int counter() const { return counter_; }
 
  private:
   const int* trefi_;
   const int* hot_threshold_;
   const int* hysteresis_;
-  uint8_t sync1_, sync2_;
+  uint8_t sync1_, sync2_, last_, code_;
   bool hot_;
   int counter_;
 };

@@ -990,7 +990,7 @@ void test_hot_at_postpone_limit(Env& env, Result& res) {
       return;
     uint64_t limit_tick = env.cycle + uint64_t(env.trefi - 1 - env.tick_counter());
     uint64_t hot_cycle = limit_tick + offset;
-    hot_from = hot_cycle - 3;
+    hot_from = hot_cycle - 4;
     if (!env.run_until([&] { return env.cycle > limit_tick + 1; }, 2000, "the limit tick")) return;
 
     int at_limit = 0;
@@ -1002,7 +1002,7 @@ void test_hot_at_postpone_limit(Env& env, Result& res) {
     }
     if (!env.run_until([&] { return env.cycle > hot_cycle + 1; }, 100, "the hot flag")) return;
     if (!env.hot()) {
-      env.fail("hot flag not set 3 cycles after the temperature step");
+      env.fail("hot flag not set 4 cycles after the temperature step");
       return;
     }
     reached += (reached.empty() ? "" : " ") + std::to_string(offset);

@@ -8,6 +8,8 @@ module hbc_rebalancer_chk
     input logic                                 mig_busy,
     input logic           [NUM_STACKS-1:0]      hot,
     input logic           [NUM_STACKS-1:0][7:0] temp_sync,
+    input logic           [NUM_STACKS-1:0][7:0] temp_sample,
+    input logic           [NUM_STACKS-1:0]      temp_agree,
     input logic           [           7:0]      hot_low_mark,
     input hbc_table_wr_t                        table_wr,
     input logic                                 auto_start,
@@ -34,28 +36,48 @@ module hbc_rebalancer_chk
   a_config_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cfg_rebal));
 
-  // HOT FLAGS
+  // TEMPERATURE AND HOT FLAGS
   for (genvar s = 0; s < NUM_STACKS; s++) begin : g_stack
+    a_code_seen_twice :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        temp_sync[s]
+    ) |-> ($past(
+        temp_sample[s]
+    ) == $past(
+        temp_sample[s], 2
+    )) && (temp_sync[s] == $past(
+        temp_sample[s]
+    )));
+
+    a_code_taken :
+    assert property (@(posedge clk) disable iff (!rst_n) temp_agree[s] |=> temp_sync[s] == $past(
+        temp_sample[s]
+    ));
+
     a_hot_rise :
     assert property (@(posedge clk) disable iff (!rst_n) $rose(
         hot[s]
     ) |-> $past(
-        temp_sync[s] > cfg_rebal.hot_threshold
+        temp_agree[s] && (temp_sample[s] > cfg_rebal.hot_threshold)
     ));
 
     a_hot_fall :
     assert property (@(posedge clk) disable iff (!rst_n) $fell(
         hot[s]
     ) |-> $past(
-        temp_sync[s] < hot_low_mark
+        temp_agree[s] && (temp_sample[s] < hot_low_mark)
     ));
 
     a_hot_set :
     assert property (@(posedge clk) disable iff (!rst_n)
-      temp_sync[s] > cfg_rebal.hot_threshold |=> hot[s]);
+      temp_agree[s] && (temp_sample[s] > cfg_rebal.hot_threshold) |=> hot[s]);
 
     a_hot_clear :
-    assert property (@(posedge clk) disable iff (!rst_n) temp_sync[s] < hot_low_mark |=> !hot[s]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      temp_agree[s] && (temp_sample[s] < hot_low_mark) |=> !hot[s]);
+
+    a_hot_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !temp_agree[s] |=> $stable(hot[s]));
   end
 
   // STAGING WRITES
