@@ -13,6 +13,7 @@ benches=(
   "sched:make -s -C dv/sched test"
   "regs:make -s -C dv/regs run"
   "mig:make -s -C dv/mig run"
+  "thermal:make -s -C dv/thermal run"
   "top_large:make -s -C dv/top run BUILD=large"
   "top_small:make -s -C dv/top run BUILD=small"
   "top_mig_large:make -s -C dv/top_mig run BUILD=large"
