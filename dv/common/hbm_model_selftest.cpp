@@ -491,18 +491,18 @@ void tick_rules() {
   ok = ok && tick.counter() == 0;
   report("tick held by enable and phy", ok, "counter not held");
 
-  // temperature step reaches the hot flag of the third cycle after the one it is sampled in
+  // temperature step reaches the hot flag of the fourth cycle after the one it is sampled in
   tick.reset();
   ok = true;
-  for (int c = 0; c < 2; c++) {
+  for (int c = 0; c < 3; c++) {
     tick.edge(false, true, 193);
     ok = ok && !tick.hot();
   }
   tick.edge(false, true, 193);
-  ok = ok && tick.hot();
+  ok = ok && tick.hot() && tick.code() == 193;
   for (int c = 0; c < 4; c++) tick.edge(false, true, 176);
   ok = ok && tick.hot();
-  for (int c = 0; c < 2; c++) tick.edge(false, true, 175);
+  for (int c = 0; c < 3; c++) tick.edge(false, true, 175);
   ok = ok && tick.hot();
   tick.edge(false, true, 175);
   ok = ok && !tick.hot();
@@ -510,7 +510,18 @@ void tick_rules() {
   ok = ok && !tick.hot();
   report("hot flag threshold and hysteresis", ok, "hot flag wrong");
 
-  // hot period, and a counter past the halved period returns to zero
+  // a code that lasts one cycle is never taken
+  tick.reset();
+  for (int c = 0; c < 6; c++) tick.edge(false, true, 100);
+  ok = tick.code() == 100;
+  tick.edge(false, true, 255);
+  for (int c = 0; c < 8; c++) {
+    tick.edge(false, true, 100);
+    ok = ok && !tick.hot() && tick.code() == 100;
+  }
+  report("one-cycle code ignored", ok, "a code seen for one cycle was taken");
+
+  // hot period, and a counter past the halved period ticks at once
   tick.reset();
   fired.clear();
   for (int c = 0; c < 1000; c++) {
@@ -523,7 +534,8 @@ void tick_rules() {
     if (tick.edge(true, true, 255)) fired.push_back(c);
     if (counter_zero < 0 && tick.counter() == 0) counter_zero = c;
   }
-  ok = ok && counter_zero == heat_cycle + 3 && !fired.empty() && fired[0] == heat_cycle + 3 + 1 + 779;
+  ok = ok && counter_zero == heat_cycle + 4 && fired.size() >= 2 && fired[0] == heat_cycle + 4 &&
+       fired[1] == heat_cycle + 4 + 780;
   report("tick hot period", ok, "hot ticks misplaced");
 
   threshold = 8;
