@@ -196,7 +196,7 @@ device granules that the build lacks are unmapped.
    * - 0x210
      - THERM_STATUS
      - RO
-     - [1:0] hot flag per stack, [15:8] stack 0 code, [23:16] stack 1 code (synchronized)
+     - [1:0] hot flag per stack, [15:8] stack 0 code, [23:16] stack 1 code (the code last taken, as in Temperature)
    * - 0x300
      - MIG_CTRL
      - WO
@@ -386,10 +386,24 @@ whose target has no free slot is left as it is and reported in INT_STATUS bit 3.
 Temperature
 ~~~~~~~~~~~
 
-``hbm_temp[s]`` is an 8-bit code per stack and may change at any time. It passes a two-flop
-synchronizer. The stack's hot flag sets when the synchronized code is above THERM_CTRL's threshold and
-clears when it is below the threshold minus the hysteresis (taken as 0 if negative). A change at the
-input reaches the hot flag three cycles later. The hot flag halves the stack's refresh tick period.
+``hbm_temp[s]`` is an 8-bit code per stack, asynchronous to ``clk``. Each bit passes its own
+two-flop synchronizer, so the bits of one change can be taken in different cycles, and a code in
+transition can come out for a cycle as a mix of old and new bits (127 to 128 as 0 or 255). The block
+therefore takes a synchronized code only when it equals the one of the cycle before. The source must
+meet two rules:
+
+- The bits of one change reach the pins within half a cycle (1.25 ns) of one another, so the
+  synchronizers take them at most one cycle apart.
+- A change starts no sooner than three cycles after the previous change started.
+
+Under these rules a mixed code is never taken and every code is taken. The taken code is shown in
+THERM_STATUS, and the stack's hot flag is updated from it in the same cycle. The flag sets when the
+code is above THERM_CTRL's threshold and clears when it is below the threshold minus the hysteresis
+(taken as 0 if negative). A code first sampled at edge n, with every bit changing together, is seen
+in the hot flag and THERM_STATUS from edge n + 4. Where the bits of a change are sampled at edges n
+and n + 1, the new values are seen from edge n + 4 or n + 5, and the old ones hold until then. A
+THERM_CTRL write is applied to the code in force within two cycles. The hot flag halves the stack's
+refresh tick period.
 
 HBM command interface
 ---------------------
@@ -510,9 +524,15 @@ Refresh
 ~~~~~~~
 
 Each stack has a tick counter. It is held at 0 while CTRL bit 0 is clear or the stack's
-``hbm_phy_ready`` is low. Otherwise it counts one per cycle, and in the cycle it reaches period - 1
-a tick fires and the counter returns to 0 (it also returns to 0 if it already exceeds period - 1 when
-the period halves). The period is REF_TREFI, or REF_TREFI / 2 (rounded down) while the stack is hot.
+``hbm_phy_ready`` is low. Otherwise it counts one per cycle, and in a cycle in which it is at or past
+period - 1 a tick fires and the counter returns to 0. The period is REF_TREFI, or REF_TREFI / 2
+(rounded down) while the stack is hot, and the hot flag of the same cycle decides.
+
+The counter is past period - 1 only in the cycle the period halves. A stack that turns hot a hot
+period or more after its last tick therefore ticks in its first hot cycle, and once every hot period
+after that. With REF_TREFI at 1560, a stack that turns hot 1404 cycles after its last tick (0.9 of the
+cold period) ticks in that cycle and again 780 cycles later. A stack that cools keeps its count, so
+its next tick comes a cold period after the last one. Ticks are never less than a hot period apart.
 
 Every bank has an owed count, 0 at reset. A tick adds one to every bank of every PC of its stack,
 from the next cycle on. REFpb to a bank subtracts one from it, and REFab subtracts one from every bank

@@ -38,6 +38,8 @@ class HbmPcModel {
   static const int kCols = 16;
   static const int kBeatWords = 8;
   static const int kLineBytes = 64;
+  // Cycles by which the DUT tick may differ from the tick fed to refresh_tick().
+  static constexpr int kTickTolerance = 2;
 
   HbmPcModel(const std::string& name, const HbmTiming* timing);
 
@@ -128,12 +130,12 @@ class HbmPcModel {
   int64_t last_refab_;
   int col_row_;
 
-  // refresh credit history, three edges deep for the tick tolerance
+  // refresh credit history, deep enough for the tick tolerance
   int64_t ticks_total_;
   int pending_ticks_;
   std::array<int64_t, kBanks> refs_total_;
-  std::array<std::array<int64_t, kBanks>, 3> refs_hist_;
-  std::array<int64_t, 3> ticks_hist_;
+  std::array<std::array<int64_t, kBanks>, kTickTolerance + 1> refs_hist_;
+  std::array<int64_t, kTickTolerance + 1> ticks_hist_;
   std::array<bool, kBanks> over_postpone_;
   std::array<bool, kBanks> over_pullin_;
 
@@ -151,7 +153,8 @@ class HbmPcModel {
   uint64_t acts_, reads_, writes_, refpb_, refab_, precharges_;
 };
 
-// Tick counter and hot flag of one stack, computed from the temperature input as the RTL must.
+// Tick counter, hot flag and accepted code of one stack, computed from the temperature input as the
+// RTL must.
 class HbmTickModel {
  public:
   HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis);
@@ -159,13 +162,14 @@ class HbmTickModel {
   // Inputs of this cycle. Returns true in the cycle a tick fires.
   bool edge(bool refresh_enable, bool phy_ready, uint8_t temperature);
   bool hot() const { return hot_; }
+  uint8_t code() const { return code_; }
   int counter() const { return counter_; }
 
  private:
   const int* trefi_;
   const int* hot_threshold_;
   const int* hysteresis_;
-  uint8_t sync1_, sync2_;
+  uint8_t sync1_, sync2_, last_, code_;
   bool hot_;
   int counter_;
 };
