@@ -101,8 +101,8 @@ Address decode and isolation
 The host address space of each port is split into 64 granules of 256 MB (addr[33:28]). Each port has
 an extent table with one entry per host granule, holding a valid bit and a device granule. A global
 owner table gives the owning port of every device granule. A burst is legal only if its extent entry
-is valid, the owner entry of its device granule is valid, and that owner is this port. The check is
-made once per burst, at its address handshake.
+is valid, the owner entry of its device granule is valid, and that owner is this port. The burst is
+checked when it is decoded, at or after its address handshake, against the tables of that cycle.
 
 * An illegal read burst returns DECERR with zero data on every beat.
 * An illegal write burst has its W beats consumed and dropped and returns DECERR. Nothing is written.
@@ -113,6 +113,33 @@ A legal line has the device line address {device granule, addr[27:6]}. The line 
 enabled region (see Address mapping). A line outside every enabled region is not read or written.
 Its read beats return DECERR with zero data, and a write burst with such a line returns DECERR while
 its other lines are written. Each such line counts in CNT_REGION_ERR and sets ERR_STATUS bit 1.
+
+Line check at the ingress exit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every line of a legal burst is checked again when it leaves the ingress. A line leaves the ingress in
+the cycle it is placed in the port's request register towards the address map (one register for reads
+and one for writes). A write line is placed there once its last W beat in that line has been taken, so
+W beats that come late are checked late. The line is checked against the tables of that cycle, and it
+passes only if all of the following hold:
+
+* the extent entry of the burst's host granule is valid,
+* that entry still names the device granule the burst was decoded with,
+* the owner entry of that device granule is valid and names this port.
+
+A line that fails is revoked. It is not read or written, and it never reaches the address map.
+
+* Each beat of a revoked read line returns DECERR with zero data. The burst's other lines return
+  their data with their own response.
+* A write burst with a revoked line returns DECERR on B once all its lines are done. Its W beats are
+  consumed, and its other lines are written or revoked by their own check.
+* Each revoked line counts in CNT_ISO_ERR, sets ERR_STATUS bit 0 and is logged as the first error
+  (kind 1, the burst's AxADDR) if none is held. It does not count in CNT_RD_LINES or CNT_WR_LINES.
+
+Extent and owner writes are fenced (see Extent and owner writes), so the tables cannot change while
+a line waits in a request register. Every line that reaches the address map is therefore legal in
+the cycle it is handed over. Lines of a burst that left the ingress before a table write are read or
+written normally, whatever the tables say later.
 
 Responses and order
 ~~~~~~~~~~~~~~~~~~~
@@ -128,10 +155,11 @@ Register port
 -------------
 
 The register port is a 32-bit APB slave (``apb_psel``, ``apb_penable``, ``apb_pwrite``,
-``apb_paddr[15:0]``, ``apb_pwdata``, ``apb_prdata``, ``apb_pready``, ``apb_pslverr``). PREADY is
-always high, so every access completes in its access phase. A write takes effect at the edge that
-ends its access phase. An access to an unmapped address, a write to a read-only register and a
-refused write complete with PSLVERR, and a refused write changes nothing. Unmapped reads return 0.
+``apb_paddr[15:0]``, ``apb_pwdata``, ``apb_prdata``, ``apb_pready``, ``apb_pslverr``). PREADY is high
+in every access phase except that of an EXTENT or OWNER write, which can be extended as described in
+Extent and owner writes. A write takes effect at the edge that ends its access phase. An access to an
+unmapped address, a write to a read-only register and a refused write complete with PSLVERR, and a
+refused write changes nothing. Unmapped reads return 0.
 Byte strobes are not supported; every write is a full word.
 
 Register map
@@ -248,7 +276,7 @@ device granules that the build lacks are unmapped.
    * - 0x520
      - CNT_ISO_ERR
      - RO
-     - bursts failing the isolation check, all ports
+     - bursts failing the isolation check and lines revoked at the ingress exit, all ports
    * - 0x524
      - CNT_REGION_ERR
      - RO
@@ -316,6 +344,34 @@ Refused writes
 * STAGING writes are refused while a migration runs, in automatic mode, if the stack does not exist,
   or if the slot is not below MIG_REGION's budget on that stack.
 * MIG_CTRL and MIG_REGION writes are refused while a migration runs or in automatic mode.
+
+Extent and owner writes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An EXTENT or OWNER write is a fence between the lines checked against the old value and those checked
+against the new one. We call a line in flight from the cycle it leaves an ingress until it is admitted
+to its PC queue or completes in the address map as a line outside every region.
+
+* From the first cycle of the write's access phase until the edge that ends it, no line leaves any
+  port's ingress. The host channels keep their handshakes as far as the ingress queues allow.
+* PREADY is low in every access cycle in which a line of any port is in flight. Lines that leave an
+  ingress in the setup phase are in flight in the first access cycle, so they are waited for.
+* The new value takes effect at the edge that ends the access phase, when PREADY is high. Every line
+  that leaves an ingress after that edge is checked against it.
+
+The fence waits only for lines already past an ingress exit. It never waits for a host: AW, W or AR
+that has not arrived, and R or B backpressure, do not hold PREADY. A line in flight needs only room
+in its PC queue and, if its line is being copied by a migration, the end of that copy.
+
+* A write made while no line is in flight completes in its first access cycle.
+* A write made while every line in flight goes to a different PC with an empty queue, and no
+  migration runs, completes by its 8th access cycle.
+
+When the write completes, every line checked against the old value is in its PC queue, where
+same-line order is kept. A port that becomes the owner can therefore use the granule as soon as the
+write completes, and none of its accesses can be overtaken by a line of the previous owner. The
+previous owner's later lines fail the owner check and are revoked, so one OWNER write is enough to
+move a granule between ports.
 
 Error log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -546,7 +602,9 @@ Same host, same line
   beat. The same holds per line within a burst.
 
 Different hosts
-  They never meet on one line, because the owner table gives every device granule one port.
+  They never meet on one line, because the owner table gives every device granule one port. When a
+  granule changes owner, every line of the previous owner that reached the address map is in its PC
+  queue before the owner write completes, and every later line of the previous owner is revoked.
 
 Host access against a line being migrated
   Invisible. A read returns the same data as without the migration, and a write is kept exactly once.
@@ -559,11 +617,13 @@ Two requesters on one PC queue, lane or reorder slot
   they never change data or responses, only timing.
 
 Table and register writes during traffic
-  An extent, owner or region-enable write takes effect for bursts whose address handshake comes after
-  the write's access phase, and a burst accepted in that same cycle may see either value. Lines
-  already past the region match complete normally when their region is disabled. Tables and region
-  geometry of an enabled region cannot be written, and locked registers cannot be written while a
-  PHY is ready, so neither can change under traffic.
+  A burst whose address handshake comes after an extent, owner or region-enable write completes is
+  decoded with the new value, and a burst accepted earlier may be decoded with either value. After an
+  extent or owner write, the lines of such a burst are checked one by one at the ingress exit against
+  the tables of that cycle, and the write itself waits for every line already past an exit (see
+  Extent and owner writes). Lines already past the region match complete normally when their region
+  is disabled. Tables and region geometry of an enabled region cannot be written, and locked
+  registers cannot be written while a PHY is ready, so neither can change under traffic.
 
 Reset in mid-operation
   See Clock and reset. The testbench checks that every response after reset matches the model with
