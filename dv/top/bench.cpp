@@ -200,7 +200,18 @@ void TopBench::sample_outputs() {
 
   // register port first, so an address handshake of this cycle sees a table write of this cycle
   // as the same-cycle case
-  if (top.apb_psel && top.apb_penable && !top.apb_pready) fail("PREADY low in an access phase");
+  // Only an EXTENT or OWNER write may be extended, while lines already past an ingress drain.
+  if (top.apb_psel && top.apb_penable && !top.apb_pready) {
+    const uint32_t addr = apb_pins_.paddr;
+    const bool fenced = apb_pins_.pwrite && ((addr >= 0x2000 && addr < 0x2000 + 0x100u * kNumPorts) ||
+                                             (addr >= 0x3000 && addr < 0x3000 + 4u * kDevGranules));
+    if (!fenced) fail("PREADY low in the access phase of " + hex(addr));
+    apb_wait_now++;
+    if (apb_wait_now == watchdog_cycles) fail("PREADY low for " + std::to_string(watchdog_cycles) + " cycles");
+  } else if (top.apb_psel && top.apb_penable) {
+    apb_wait_max = std::max(apb_wait_max, apb_wait_now);
+    apb_wait_now = 0;
+  }
   apb.sample(apb_pins_, top.apb_pready, top.apb_prdata, top.apb_pslverr, cycle);
 
   for (int p = 0; p < kNumPorts; p++) {

@@ -130,6 +130,9 @@ class TopBench {
     int bank, row, col;
     bool write;
   };
+  // access cycles with PREADY low, in the current transfer and the most in any one
+  uint64_t apb_wait_now = 0, apb_wait_max = 0;
+
   bool record_commands = false;
   std::vector<std::vector<ColSeen>> col_seen;
   std::vector<uint64_t> act_count, col_count;

@@ -325,6 +325,84 @@ void test_isolation_random(TopBench& tb, TestResult& result) {
                          " isolation failures");
 }
 
+// Port 0 owns device granule 1 and holds the W beats of a checked write while software moves the
+// granule to port 1. Port 0's agent runs on a model that sees no extent, so its write is expected
+// to be revoked with DECERR, and port 1 must read back its own data.
+void test_isolation_reassign(TopBench& tb, TestResult& result) {
+  tb.power_up();
+  Layout layout = tb.basic_layout(false);
+  tb.program(layout);
+  const int dev = 1;
+  const uint64_t line = 0x155;
+  const uint64_t old_addr = tb.host_addr(0, 1, line);
+  const uint64_t new_addr = tb.host_addr(1, 3, line);
+
+  Tlm revoked_model;
+  std::unique_ptr<AxiHostAgent> port0(new AxiHostAgent(0, &revoked_model, &tb.rng));
+  std::swap(port0, tb.hosts[0]);
+  AxiKnobs hold;
+  hold.w_gap = 1.0;
+  tb.hosts[0]->knobs = hold;
+  AxiBurst old_write = line_burst(old_addr, 5);
+  tb.hosts[0]->queue_write(old_write, pattern_beats(old_write, 17));
+  tb.run(40);
+
+  // reassign
+  tb.apb_wait_max = 0;
+  tb.apb_write(0x2000 + 4 * 1, 0);
+  tb.apb_write(0x3000 + 4 * uint32_t(dev), 0x80000000u | 1u);
+  tb.apb_write(0x2000 + 0x100 + 4 * 3, 0x80000000u | uint32_t(dev));
+  tb.apb_sync();
+  if (tb.apb_wait_max != 0) {
+    tb.fail("reassign with no line in flight waited " + std::to_string(tb.apb_wait_max) + " cycles for PREADY");
+  }
+
+  AxiBurst new_write = line_burst(new_addr, 6);
+  tb.hosts[1]->queue_write(new_write, pattern_beats(new_write, 23));
+  tb.run_until([&tb] { return tb.hosts[1]->idle(); }, 5000, "port 1 write");
+
+  tb.hosts[0]->knobs = AxiKnobs();
+  tb.run_until([&tb] { return tb.hosts[0]->idle(); }, 5000, "port 0 held write");
+  tb.run(100);
+  tb.hosts[1]->queue_read(new_write);
+  tb.run_until([&tb] { return tb.hosts[1]->idle(); }, 5000, "port 1 read");
+  require_checked(tb, 1);
+  if (tb.hosts[0]->resp_count[AXI_DECERR] != 1) tb.fail("the held write of port 0 was not answered DECERR");
+
+  // error log
+  tb.apb_read(0x520, [&tb](uint32_t v) {
+    if (v != 1) tb.fail("CNT_ISO_ERR " + std::to_string(v) + " after one revoked line, expected 1");
+  });
+  tb.apb_read(0x400, [&tb](uint32_t v) {
+    if ((v & 0x107) != 0x1) tb.fail("ERR_STATUS " + std::to_string(v) + " after one revoked line");
+  });
+  tb.apb_read(0x404, [&tb](uint32_t v) {
+    if ((v & 0x313) != 0x110) tb.fail("ERR_INFO " + std::to_string(v) + ", expected port 0 write isolation");
+  });
+  tb.apb_read(0x408, [&tb, old_addr](uint32_t v) {
+    if (v != uint32_t(old_addr)) tb.fail("ERR_ADDR_LO " + std::to_string(v) + ", expected the held burst");
+  });
+  tb.apb_sync();
+  for (const std::string& e : tb.hosts[0]->errors) tb.fail("port 0: " + e);
+  std::swap(port0, tb.hosts[0]);
+
+  // fence wait for one line in flight to an idle PC, offered at every distance from the write
+  uint64_t longest = 0;
+  for (int delay = 0; delay < 12 && !tb.stalled; delay++) {
+    AxiBurst b = line_burst(tb.host_addr(1, 0, 0x300 + uint64_t(delay)), 2);
+    tb.hosts[1]->queue_write(b, pattern_beats(b, uint32_t(delay)));
+    tb.run(uint64_t(delay));
+    tb.apb_wait_max = 0;
+    tb.apb_write(0x3000 + 4 * (kDevGranules - 1), 0);
+    tb.apb_sync();
+    longest = std::max(longest, tb.apb_wait_max);
+    tb.drain();
+  }
+  if (longest == 0) tb.fail("no OWNER write waited for a line in flight");
+  if (longest > 7) tb.fail("an OWNER write behind one line waited " + std::to_string(longest) + " cycles, limit 7");
+  result.notes.push_back("longest fence wait " + std::to_string(longest) + " cycles");
+}
+
 void add_miss_granule(TopBench& tb, Layout& layout) {
   for (int p = 0; p < kNumPorts; p++) {
     const int dev = 2 * kNumPorts + p;
@@ -1116,6 +1194,7 @@ const std::vector<TestEntry>& registry() {
       {"random_traffic", test_random_traffic, false},
       {"backpressure", test_backpressure, false},
       {"isolation_random", test_isolation_random, false},
+      {"isolation_reassign", test_isolation_reassign, false},
       {"region_miss", test_region_miss, false},
       {"region_disable_live", test_region_disable_live, false},
       {"protocol_errors", test_protocol_errors, false},
