@@ -44,6 +44,8 @@ module hbc_ingress
     output logic                                          axi_rlast,
     input  hbc_extent_t    [HOST_GRANULES-1:0]            cfg_extent,
     input  hbc_owner_t     [ DEV_GRANULES-1:0]            cfg_owner,
+    input  logic                                          iso_hold,
+    output logic                                          iso_busy,
     output logic                                          map_rd_valid,
     input  logic                                          map_rd_ready,
     output hbc_line_req_t                                 map_rd_req,
@@ -55,6 +57,7 @@ module hbc_ingress
     input  logic           [        TAG_W-1:0]            map_rd_err_tag,
     input  logic                                          map_wr_err_valid,
     input  logic           [        TAG_W-1:0]            map_wr_err_tag,
+    input  logic           [   NUM_STACKS-1:0]            adm_rd_valid,
     input  logic           [   NUM_STACKS-1:0]            adm_wr_valid,
     input  logic           [   NUM_STACKS-1:0][TAG_W-1:0] adm_wr_tag,
     input  logic                                          ret_valid,
@@ -68,6 +71,8 @@ module hbc_ingress
 );
 
   localparam int unsigned ERR_SRCS = 4;
+  localparam int unsigned FLIGHT_W = 6;  // lines between the exits and the PC queues
+  localparam int unsigned RETIRE_W = $clog2(2 * NUM_STACKS + 3);
 
   // Exclusive accesses are answered as normal ones, and cache and protection
   // attributes have no effect. Write beats are counted from AWLEN, so WLAST
@@ -79,9 +84,10 @@ module hbc_ingress
 
   // READ PATH
   hbc_err_event_t rd_burst_err;
-  hbc_err_event_t rd_region_err;
+  hbc_err_event_t rd_line_err;
   logic           rd_burst_err_taken;
-  logic           rd_region_err_taken;
+  logic           rd_line_err_taken;
+  logic           rd_line_exit;
 
   hbc_ingress_rd #(
       .PORT_ID(PORT_ID),
@@ -104,6 +110,7 @@ module hbc_ingress
       .axi_rlast       (axi_rlast),
       .cfg_extent      (cfg_extent),
       .cfg_owner       (cfg_owner),
+      .iso_hold        (iso_hold),
       .map_rd_valid    (map_rd_valid),
       .map_rd_ready    (map_rd_ready),
       .map_rd_req      (map_rd_req),
@@ -114,16 +121,18 @@ module hbc_ingress
       .ret_data        (ret_data),
       .burst_err       (rd_burst_err),
       .burst_err_taken (rd_burst_err_taken),
-      .region_err      (rd_region_err),
-      .region_err_taken(rd_region_err_taken),
+      .line_err        (rd_line_err),
+      .line_err_taken  (rd_line_err_taken),
+      .line_exit       (rd_line_exit),
       .evt_line        (evt_rd_line)
   );
 
   // WRITE PATH
   hbc_err_event_t wr_burst_err;
-  hbc_err_event_t wr_region_err;
+  hbc_err_event_t wr_line_err;
   logic           wr_burst_err_taken;
-  logic           wr_region_err_taken;
+  logic           wr_line_err_taken;
+  logic           wr_line_exit;
 
   hbc_ingress_wr #(
       .PORT_ID(PORT_ID),
@@ -148,6 +157,7 @@ module hbc_ingress
       .axi_bresp       (axi_bresp),
       .cfg_extent      (cfg_extent),
       .cfg_owner       (cfg_owner),
+      .iso_hold        (iso_hold),
       .map_wr_valid    (map_wr_valid),
       .map_wr_ready    (map_wr_ready),
       .map_wr_req      (map_wr_req),
@@ -158,8 +168,9 @@ module hbc_ingress
       .adm_wr_tag      (adm_wr_tag),
       .burst_err       (wr_burst_err),
       .burst_err_taken (wr_burst_err_taken),
-      .region_err      (wr_region_err),
-      .region_err_taken(wr_region_err_taken),
+      .line_err        (wr_line_err),
+      .line_err_taken  (wr_line_err_taken),
+      .line_exit       (wr_line_exit),
       .evt_line        (evt_wr_line)
   );
 
@@ -170,7 +181,7 @@ module hbc_ingress
   hbc_err_event_t [ERR_SRCS-1:0] err_src;
   hbc_err_event_t                err_pick;
 
-  assign err_src = {wr_region_err, rd_region_err, wr_burst_err, rd_burst_err};
+  assign err_src = {wr_line_err, rd_line_err, wr_burst_err, rd_burst_err};
 
   always_comb begin
     for (int i = 0; i < ERR_SRCS; i++) begin
@@ -188,10 +199,10 @@ module hbc_ingress
       .grant  (err_grant)
   );
 
-  assign rd_burst_err_taken  = err_grant[0];
-  assign wr_burst_err_taken  = err_grant[1];
-  assign rd_region_err_taken = err_grant[2];
-  assign wr_region_err_taken = err_grant[3];
+  assign rd_burst_err_taken = err_grant[0];
+  assign wr_burst_err_taken = err_grant[1];
+  assign rd_line_err_taken  = err_grant[2];
+  assign wr_line_err_taken  = err_grant[3];
 
   always_comb begin
     err_pick = '0;
@@ -213,5 +224,29 @@ module hbc_ingress
       evt_region_err <= err_pick.valid && (err_pick.kind == ERR_REGION);
     end
   end
+
+  // LINES IN FLIGHT
+  // A line counts from its exit until its PC queue takes it or the map completes it outside every
+  // region. An extent or owner write holds PREADY while any port has one.
+  logic [FLIGHT_W-1:0] flight_q;
+  logic [RETIRE_W-1:0] flight_retired;
+
+  always_comb begin
+    flight_retired = RETIRE_W'(map_rd_err_valid) + RETIRE_W'(map_wr_err_valid);
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      flight_retired = flight_retired + RETIRE_W'(adm_rd_valid[s]) + RETIRE_W'(adm_wr_valid[s]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else if (rd_line_exit || wr_line_exit || (flight_retired != '0)) begin
+      flight_q <= flight_q + FLIGHT_W'(rd_line_exit) + FLIGHT_W'(wr_line_exit)
+                - FLIGHT_W'(flight_retired);
+    end
+  end
+
+  assign iso_busy = (flight_q != '0);
 
 endmodule

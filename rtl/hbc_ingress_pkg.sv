@@ -37,6 +37,14 @@ package hbc_ingress_pkg;
     endcase
   endfunction
 
+  // A line may leave the ingress only while its extent entry still names the granule it was
+  // decoded with and that granule still belongs to the port.
+  function automatic logic hbc_ingress_owned(input hbc_extent_t extent, input hbc_owner_t owner,
+                                             input logic [DEV_GRAN_W-1:0] granule,
+                                             input logic [PORT_W-1:0] port);
+    return extent.valid && (extent.granule == granule) && owner.valid && (owner.port == port);
+  endfunction
+
   function automatic logic [PAGE_OFF_W-1:0] hbc_ingress_size_mask(input logic [2:0] size);
     return PAGE_OFF_W'((PAGE_OFF_W'(1) << size) - PAGE_OFF_W'(1));
   endfunction

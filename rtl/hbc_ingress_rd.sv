@@ -6,36 +6,38 @@ module hbc_ingress_rd
     parameter int unsigned PORT_ID = 0,
     parameter int unsigned ID_W    = 8
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               axi_arvalid,
-    output logic                               axi_arready,
-    input  logic           [         ID_W-1:0] axi_arid,
-    input  logic           [   AXI_ADDR_W-1:0] axi_araddr,
-    input  logic           [              7:0] axi_arlen,
-    input  logic           [              2:0] axi_arsize,
-    input  logic           [              1:0] axi_arburst,
-    output logic                               axi_rvalid,
-    input  logic                               axi_rready,
-    output logic           [         ID_W-1:0] axi_rid,
-    output logic           [   AXI_DATA_W-1:0] axi_rdata,
-    output logic           [              1:0] axi_rresp,
-    output logic                               axi_rlast,
-    input  hbc_extent_t    [HOST_GRANULES-1:0] cfg_extent,
-    input  hbc_owner_t     [ DEV_GRANULES-1:0] cfg_owner,
-    output logic                               map_rd_valid,
-    input  logic                               map_rd_ready,
-    output hbc_line_req_t                      map_rd_req,
-    input  logic                               map_rd_err_valid,
-    input  logic           [        TAG_W-1:0] map_rd_err_tag,
-    input  logic                               ret_valid,
-    input  logic           [        TAG_W-1:0] ret_tag,
-    input  logic           [       LINE_W-1:0] ret_data,
-    output hbc_err_event_t                     burst_err,         // protocol or isolation
-    input  logic                               burst_err_taken,
-    output hbc_err_event_t                     region_err,        // error completion
-    input  logic                               region_err_taken,
-    output logic                               evt_line
+    input logic clk,
+    input logic rst_n,
+    input logic axi_arvalid,
+    output logic axi_arready,
+    input logic [ID_W-1:0] axi_arid,
+    input logic [AXI_ADDR_W-1:0] axi_araddr,
+    input logic [7:0] axi_arlen,
+    input logic [2:0] axi_arsize,
+    input logic [1:0] axi_arburst,
+    output logic axi_rvalid,
+    input logic axi_rready,
+    output logic [ID_W-1:0] axi_rid,
+    output logic [AXI_DATA_W-1:0] axi_rdata,
+    output logic [1:0] axi_rresp,
+    output logic axi_rlast,
+    input hbc_extent_t [HOST_GRANULES-1:0] cfg_extent,
+    input hbc_owner_t [DEV_GRANULES-1:0] cfg_owner,
+    input logic iso_hold,  // extent or owner write pending
+    output logic map_rd_valid,
+    input logic map_rd_ready,
+    output hbc_line_req_t map_rd_req,
+    input logic map_rd_err_valid,
+    input logic [TAG_W-1:0] map_rd_err_tag,
+    input logic ret_valid,
+    input logic [TAG_W-1:0] ret_tag,
+    input logic [LINE_W-1:0] ret_data,
+    output hbc_err_event_t burst_err,  // protocol or isolation
+    input logic burst_err_taken,
+    output hbc_err_event_t line_err,  // revoked line or error completion
+    input logic line_err_taken,
+    output logic line_exit,
+    output logic evt_line
 );
 
   localparam int unsigned ENTRIES = TRACKER_DEPTH;
@@ -129,6 +131,8 @@ module hbc_ingress_rd
   logic out_free;
   logic [COUNT_W-1:0] free_count_q;
   logic entry_free;
+  logic exit_owned;
+  logic line_revoke;
 
   // The splitter keeps its own beat count, and lines were counted at the reservation.
   logic unused_spl_info;
@@ -144,7 +148,7 @@ module hbc_ingress_rd
   assign seg_last = spl_info_q.single || (room_beats >= spl_beats_q);
   assign seg_beats = seg_last ? spl_beats_q : room_beats;
   assign out_free = !map_rd_valid || map_rd_ready;
-  assign seg_fire = spl_valid_q && (spl_error || out_free);
+  assign seg_fire = spl_valid_q && (spl_error || (out_free && !iso_hold));
   assign spl_done = seg_fire && seg_last;
   assign next_offset = (spl_offset_q & ~spl_info_q.wrap_mask)
                      | (({spl_offset_q[PAGE_OFF_W-1:LINE_OFFSET_W], LINE_OFFSET_W'(0)}
@@ -177,6 +181,16 @@ module hbc_ingress_rd
     end
   end
 
+  // EXIT CHECK
+  assign exit_owned = hbc_ingress_owned(
+      cfg_extent[spl_info_q.addr[AXI_ADDR_W-1-:HOST_GRAN_W]],
+      cfg_owner[spl_info_q.granule],
+      spl_info_q.granule,
+      PORT_W'(PORT_ID)
+  );
+  assign line_exit = seg_fire && !spl_error && exit_owned;
+  assign line_revoke = seg_fire && !spl_error && !exit_owned;
+
   // BURST ERROR REPORT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,6 +214,7 @@ module hbc_ingress_rd
   logic [ENTRIES-1:0]                  tail_q;  // youngest entry of its ID
   logic [ENTRIES-1:0]                  last_q;  // segment ends the burst
   logic [ENTRIES-1:0]                  rerr_q;  // error completion not yet reported
+  logic [ENTRIES-1:0]                  riso_q;  // that error is a revoked line
   logic [ENTRIES-1:0][            1:0] resp_q;
   logic [ENTRIES-1:0][       ID_W-1:0] id_q;
   logic [ENTRIES-1:0][      TAG_W-1:0] next_q;
@@ -270,9 +285,9 @@ module hbc_ingress_rd
     end else begin
       evt_line <= map_rd_valid && map_rd_ready;
       if (out_free) begin
-        map_rd_valid <= seg_fire && !spl_error;
+        map_rd_valid <= line_exit;
       end
-      if (seg_fire && !spl_error) begin
+      if (line_exit) begin
         map_rd_req.is_write <= 1'b0;
         map_rd_req.line <= {
           spl_info_q.granule,
@@ -378,39 +393,47 @@ module hbc_ingress_rd
 
   assign late_link = !succ_valid_q && ((gone_q & ~tail_q) != '0);
 
-  // REGION ERROR REPORT
+  // LINE ERROR REPORT
   logic                  rev_sel_valid_q;
   logic [     TAG_W-1:0] rev_sel_idx_q;
+  logic                  rev_sel_iso_q;
   logic                  rev_read;
   logic                  rev_valid_q;
+  logic                  rev_iso_q;
   logic [AXI_ADDR_W-1:0] rev_addr;
+  logic [   ENTRIES-1:0] rev_pick;
 
-  assign rev_read = rev_sel_valid_q && (!rev_valid_q || region_err_taken);
+  assign rev_read = rev_sel_valid_q && (!rev_valid_q || line_err_taken);
+  assign rev_pick = lowest(rerr_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rev_sel_valid_q <= 1'b0;
       rev_sel_idx_q   <= '0;
+      rev_sel_iso_q   <= 1'b0;
       rev_valid_q     <= 1'b0;
+      rev_iso_q       <= 1'b0;
     end else begin
       if (!rev_sel_valid_q && rerr_q != '0) begin
         rev_sel_valid_q <= 1'b1;
-        rev_sel_idx_q   <= encode(lowest(rerr_q));
+        rev_sel_idx_q   <= encode(rev_pick);
+        rev_sel_iso_q   <= (rev_pick & riso_q) != '0;
       end else if (rev_read) begin
         rev_sel_valid_q <= 1'b0;
       end
       if (rev_read) begin
         rev_valid_q <= 1'b1;
-      end else if (region_err_taken) begin
+        rev_iso_q   <= rev_sel_iso_q;
+      end else if (line_err_taken) begin
         rev_valid_q <= 1'b0;
       end
     end
   end
 
-  assign region_err.valid    = rev_valid_q;
-  assign region_err.kind     = ERR_REGION;
-  assign region_err.is_write = 1'b0;
-  assign region_err.addr     = rev_addr;
+  assign line_err.valid    = rev_valid_q;
+  assign line_err.kind     = rev_iso_q ? ERR_ISOLATION : ERR_REGION;
+  assign line_err.is_write = 1'b0;
+  assign line_err.addr     = rev_addr;
 
   // Burst address per entry, read back only to report an error completion.
   hbc_ram_1r1w #(
@@ -435,6 +458,7 @@ module hbc_ingress_rd
       tail_q        <= '0;
       last_q        <= '0;
       rerr_q        <= '0;
+      riso_q        <= '0;
       resp_q        <= '0;
       id_q          <= '0;
       next_q        <= '0;
@@ -447,12 +471,13 @@ module hbc_ingress_rd
       for (int e = 0; e < ENTRIES; e++) begin
         if (alloc_fire && alloc_onehot[e]) begin
           valid_q[e]  <= 1'b1;
-          landed_q[e] <= spl_error;
+          landed_q[e] <= spl_error || line_revoke;
           head_q[e]   <= alloc_head;
           tail_q[e]   <= 1'b1;
           last_q[e]   <= seg_last;
-          rerr_q[e]   <= 1'b0;
-          resp_q[e]   <= hbc_ingress_resp(spl_info_q.err);
+          rerr_q[e]   <= line_revoke;
+          riso_q[e]   <= line_revoke;
+          resp_q[e]   <= line_revoke ? RESP_DECERR : hbc_ingress_resp(spl_info_q.err);
           id_q[e]     <= spl_id_q;
           beats_q[e]  <= SEG_BEATS_W'(seg_beats - 1'b1);
         end else begin
@@ -478,6 +503,7 @@ module hbc_ingress_rd
             landed_q[e] <= 1'b1;
             resp_q[e]   <= RESP_DECERR;
             rerr_q[e]   <= 1'b1;
+            riso_q[e]   <= 1'b0;
           end
           if (rev_read && rev_sel_idx_q == TAG_W'(e)) begin
             rerr_q[e] <= 1'b0;

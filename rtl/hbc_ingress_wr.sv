@@ -25,6 +25,7 @@ module hbc_ingress_wr
     output logic [1:0] axi_bresp,
     input hbc_extent_t [HOST_GRANULES-1:0] cfg_extent,
     input hbc_owner_t [DEV_GRANULES-1:0] cfg_owner,
+    input logic iso_hold,  // extent or owner write pending
     output logic map_wr_valid,
     input logic map_wr_ready,
     output hbc_line_req_t map_wr_req,
@@ -35,8 +36,9 @@ module hbc_ingress_wr
     input logic [NUM_STACKS-1:0][TAG_W-1:0] adm_wr_tag,
     output hbc_err_event_t burst_err,  // protocol or isolation
     input logic burst_err_taken,
-    output hbc_err_event_t region_err,  // error completion
-    input logic region_err_taken,
+    output hbc_err_event_t line_err,  // revoked line or error completion
+    input logic line_err_taken,
+    output logic line_exit,
     output logic evt_line
 );
 
@@ -46,7 +48,7 @@ module hbc_ingress_wr
   localparam int unsigned AW_W = ID_W + AXI_ADDR_W + 8 + 3 + 2;
   localparam int unsigned W_DEPTH = 4;
   localparam int unsigned W_W = AXI_DATA_W + AXI_STRB_W;
-  localparam int unsigned ADM_SRCS = NUM_STACKS + 1;
+  localparam int unsigned ADM_SRCS = NUM_STACKS + 2;
   localparam int unsigned ADM_W = $clog2(ADM_SRCS + 1);
 
   // AW AND W QUEUES
@@ -142,6 +144,7 @@ module hbc_ingress_wr
   logic [BURSTS-1:0] rec_wdone_q;  // every W beat consumed
   logic [BURSTS-1:0][LINES_W-1:0] rec_left_q;  // lines not yet admitted
   logic [BURSTS-1:0][LINES_W-1:0] rec_events_q;  // error completions not yet reported
+  logic [BURSTS-1:0][LINES_W-1:0] rec_revoked_q;  // revoked lines not yet reported
   logic [BURSTS-1:0][1:0] rec_resp_q;
   logic [BURSTS-1:0][ID_W-1:0] rec_id_q;
   logic [BURSTS-1:0][AXI_ADDR_W-1:0] rec_addr_q;
@@ -168,6 +171,9 @@ module hbc_ingress_wr
   logic [LINE_W-1:0] merged_data;
   logic [MASK_W-1:0] merged_mask;
   logic [PAGE_OFF_W-1:0] next_offset;
+  logic line_ready;
+  logic exit_owned;
+  logic line_revoke;
 
   logic unused_spl_info;
 
@@ -180,9 +186,10 @@ module hbc_ingress_wr
                        || (!spl_info_q.single && ((spl_offset_q[LINE_OFFSET_W-1:0]
                            | spl_size_mask[LINE_OFFSET_W-1:0]) == '1));
   assign out_free = !map_wr_valid || map_wr_ready;
-  assign beat_fire = spl_valid_q && w_pop_valid && (spl_error || !seg_end || out_free);
+  assign line_ready = spl_error || !seg_end || (out_free && !iso_hold);
+  assign beat_fire = spl_valid_q && w_pop_valid && line_ready;
   assign spl_done = beat_fire && beat_last;
-  assign w_pop_ready = spl_valid_q && (spl_error || !seg_end || out_free);
+  assign w_pop_ready = spl_valid_q && line_ready;
   assign next_offset   = (spl_offset_q & ~spl_info_q.wrap_mask)
                        | (((spl_offset_q & ~spl_size_mask) + (spl_size_mask + 1'b1))
                           & spl_info_q.wrap_mask);
@@ -239,6 +246,16 @@ module hbc_ingress_wr
     end
   end
 
+  // EXIT CHECK
+  assign exit_owned = hbc_ingress_owned(
+      cfg_extent[spl_info_q.addr[AXI_ADDR_W-1-:HOST_GRAN_W]],
+      cfg_owner[spl_info_q.granule],
+      spl_info_q.granule,
+      PORT_W'(PORT_ID)
+  );
+  assign line_exit = beat_fire && seg_end && !spl_error && exit_owned;
+  assign line_revoke = beat_fire && seg_end && !spl_error && !exit_owned;
+
   // BURST ERROR REPORT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,9 +281,9 @@ module hbc_ingress_wr
     end else begin
       evt_line <= map_wr_valid && map_wr_ready;
       if (out_free) begin
-        map_wr_valid <= beat_fire && seg_end && !spl_error;
+        map_wr_valid <= line_exit;
       end
-      if (beat_fire && seg_end && !spl_error) begin
+      if (line_exit) begin
         map_wr_req.is_write <= 1'b1;
         map_wr_req.line <= {
           spl_info_q.granule,
@@ -279,37 +296,60 @@ module hbc_ingress_wr
   end
 
   always_ff @(posedge clk) begin
-    if (beat_fire && seg_end && !spl_error) begin
+    if (line_exit) begin
       map_wr_line.data <= merged_data;
       map_wr_line.mask <= merged_mask;
     end
   end
 
   // ADMISSION COUNT
-  logic [BURSTS-1:0][ADM_W-1:0] adm_count;
-  logic [BURSTS-1:0]            err_hit;
+  // A revoked line is counted a cycle late to keep the W handshake out of the record update. The
+  // record cannot retire in between, because the line is still counted as not admitted.
+  logic [ BURSTS-1:0][ADM_W-1:0] adm_count;
+  logic [ BURSTS-1:0]            err_hit;
+  logic [ BURSTS-1:0]            revoke_hit;
+  logic                          revoke_q;
+  logic [BURST_W-1:0]            revoke_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      revoke_q     <= 1'b0;
+      revoke_tag_q <= '0;
+    end else begin
+      revoke_q <= line_revoke;
+      if (line_revoke) begin
+        revoke_tag_q <= spl_tag_q;
+      end
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < BURSTS; b++) begin
-      err_hit[b]   = map_wr_err_valid && (map_wr_err_tag == TAG_W'(b));
-      adm_count[b] = ADM_W'(err_hit[b]);
+      err_hit[b]    = map_wr_err_valid && (map_wr_err_tag == TAG_W'(b));
+      revoke_hit[b] = revoke_q && (revoke_tag_q == BURST_W'(b));
+      adm_count[b]  = ADM_W'(err_hit[b]) + ADM_W'(revoke_hit[b]);
       for (int s = 0; s < NUM_STACKS; s++) begin
         adm_count[b] = adm_count[b] + ADM_W'(adm_wr_valid[s] && (adm_wr_tag[s] == TAG_W'(b)));
       end
     end
   end
 
-  // REGION ERROR REPORT
+  // LINE ERROR REPORT
+  // Revoked lines of a burst are reported ahead of its error completions.
   logic [    BURSTS-1:0] event_pending;
+  logic [    BURSTS-1:0] revoked_pending;
   logic [    BURSTS-1:0] event_pick;
   logic [    BURSTS-1:0] event_seen;
   logic                  event_load;
+  logic                  pick_revoked;
   logic                  rev_valid_q;
+  logic                  rev_iso_q;
   logic [AXI_ADDR_W-1:0] rev_addr_q;
 
   always_comb begin
     for (int b = 0; b < BURSTS; b++) begin
-      event_pending[b] = (rec_events_q[b] != '0);
+      revoked_pending[b] = (rec_revoked_q[b] != '0);
+      event_pending[b]   = (rec_events_q[b] != '0) || revoked_pending[b];
     end
   end
 
@@ -320,38 +360,41 @@ module hbc_ingress_wr
     end
   end
 
-  assign event_pick = event_pending & ~(event_seen << 1);
-  assign event_load = (event_pending != '0) && (!rev_valid_q || region_err_taken);
+  assign event_pick   = event_pending & ~(event_seen << 1);
+  assign event_load   = (event_pending != '0) && (!rev_valid_q || line_err_taken);
+  assign pick_revoked = (event_pick & revoked_pending) != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rev_valid_q <= 1'b0;
+      rev_iso_q   <= 1'b0;
       rev_addr_q  <= '0;
     end else begin
       if (event_load) begin
         rev_valid_q <= 1'b1;
+        rev_iso_q   <= pick_revoked;
         for (int b = 0; b < BURSTS; b++) begin
           if (event_pick[b]) begin
             rev_addr_q <= rec_addr_q[b];
           end
         end
-      end else if (region_err_taken) begin
+      end else if (line_err_taken) begin
         rev_valid_q <= 1'b0;
       end
     end
   end
 
-  assign region_err.valid    = rev_valid_q;
-  assign region_err.kind     = ERR_REGION;
-  assign region_err.is_write = 1'b1;
-  assign region_err.addr     = rev_addr_q;
+  assign line_err.valid    = rev_valid_q;
+  assign line_err.kind     = rev_iso_q ? ERR_ISOLATION : ERR_REGION;
+  assign line_err.is_write = 1'b1;
+  assign line_err.addr     = rev_addr_q;
 
   // B RESPONSE
   logic head_done;
   logic b_load;
 
   assign head_done = (rec_count_q != '0) && rec_wdone_q[rec_head_q]
-                   && (rec_left_q[rec_head_q] == '0) && (rec_events_q[rec_head_q] == '0);
+                   && (rec_left_q[rec_head_q] == '0) && !event_pending[rec_head_q];
   assign b_load = head_done && (!axi_bvalid || axi_bready);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -373,15 +416,16 @@ module hbc_ingress_wr
   // RECORD STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_wdone_q  <= '0;
-      rec_left_q   <= '0;
-      rec_events_q <= '0;
-      rec_resp_q   <= '0;
-      rec_id_q     <= '0;
-      rec_addr_q   <= '0;
-      rec_head_q   <= '0;
-      rec_tail_q   <= '0;
-      rec_count_q  <= '0;
+      rec_wdone_q   <= '0;
+      rec_left_q    <= '0;
+      rec_events_q  <= '0;
+      rec_revoked_q <= '0;
+      rec_resp_q    <= '0;
+      rec_id_q      <= '0;
+      rec_addr_q    <= '0;
+      rec_head_q    <= '0;
+      rec_tail_q    <= '0;
+      rec_count_q   <= '0;
     end else begin
       if (dec_take) begin
         rec_tail_q <= rec_tail_q + 1'b1;
@@ -394,12 +438,13 @@ module hbc_ingress_wr
       end
       for (int b = 0; b < BURSTS; b++) begin
         if (dec_take && rec_tail_q == BURST_W'(b)) begin
-          rec_wdone_q[b]  <= 1'b0;
-          rec_left_q[b]   <= (dec_info_q.err == ERR_NONE) ? dec_info_q.lines : '0;
-          rec_events_q[b] <= '0;
-          rec_resp_q[b]   <= hbc_ingress_resp(dec_info_q.err);
-          rec_id_q[b]     <= dec_id_q;
-          rec_addr_q[b]   <= dec_info_q.addr;
+          rec_wdone_q[b]   <= 1'b0;
+          rec_left_q[b]    <= (dec_info_q.err == ERR_NONE) ? dec_info_q.lines : '0;
+          rec_events_q[b]  <= '0;
+          rec_revoked_q[b] <= '0;
+          rec_resp_q[b]    <= hbc_ingress_resp(dec_info_q.err);
+          rec_id_q[b]      <= dec_id_q;
+          rec_addr_q[b]    <= dec_info_q.addr;
         end else begin
           if (spl_done && spl_tag_q == BURST_W'(b)) begin
             rec_wdone_q[b] <= 1'b1;
@@ -407,11 +452,14 @@ module hbc_ingress_wr
           if (adm_count[b] != '0) begin
             rec_left_q[b] <= rec_left_q[b] - LINES_W'(adm_count[b]);
           end
-          if (err_hit[b]) begin
+          if (err_hit[b] || revoke_hit[b]) begin
             rec_resp_q[b] <= RESP_DECERR;
           end
-          if (err_hit[b] != (event_load && event_pick[b])) begin
+          if (err_hit[b] != (event_load && event_pick[b] && !pick_revoked)) begin
             rec_events_q[b] <= err_hit[b] ? rec_events_q[b] + 1'b1 : rec_events_q[b] - 1'b1;
+          end
+          if (revoke_hit[b] != (event_load && event_pick[b] && pick_revoked)) begin
+            rec_revoked_q[b] <= revoke_hit[b] ? rec_revoked_q[b] + 1'b1 : rec_revoked_q[b] - 1'b1;
           end
         end
       end

@@ -20,6 +20,8 @@ module hbc_regs
     output hbc_rebal_cfg_t                                           cfg_rebal,
     output hbc_extent_t       [    NUM_PORTS-1:0][HOST_GRANULES-1:0] cfg_extent,
     output hbc_owner_t        [ DEV_GRANULES-1:0]                    cfg_owner,
+    output logic                                                     iso_hold,  // no line leaves an ingress
+    input  logic                                                     iso_busy,  // lines past an ingress exit
     output hbc_region_cfg_t   [  NUM_REGIONS-1:0]                    cfg_region,
     output hbc_region_stack_t [  NUM_REGIONS-1:0][   NUM_STACKS-1:0] cfg_region_stack,
     output hbc_table_entry_t  [  NUM_REGIONS-1:0][TABLE_ENTRIES-1:0] cfg_cur_table,
@@ -105,6 +107,7 @@ module hbc_regs
   logic                                                     start_pending_q;  // start accepted, engine not busy yet
   logic                                                     mig_busy_seen;
   logic                                                     irq_q;
+  logic                                                     iso_hold_q;
   logic              [             31:0]                    read_data_q;
 
   hbc_region_cfg_t   [  NUM_REGIONS-1:0]                    region_q;
@@ -251,7 +254,7 @@ module hbc_regs
   end
 
   assign apb_prdata  = read_data_q;
-  assign apb_pready  = 1'b1;
+  assign apb_pready  = !(iso_hold_q && iso_busy);
   assign apb_pslverr = apb_access && ((decode_q.sel == REG_NONE) || (apb_pwrite && write_refused));
 
   // WRITE CHECKS
@@ -499,10 +502,29 @@ module hbc_regs
   end
 
   // EXTENTS AND OWNERS
+  // The hold starts at the setup phase so that the ingress exits are closed for the whole access
+  // phase. The write then waits for every line that left before, and takes effect with PREADY.
+  logic iso_write_setup;
+  logic iso_write_done;
+
+  assign iso_write_setup = apb_setup && apb_pwrite &&
+                           ((decode.sel == REG_EXTENT) || (decode.sel == REG_OWNER));
+  assign iso_write_done  = write_accept && iso_hold_q && !iso_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iso_hold_q <= 1'b0;
+    end else if (iso_write_setup) begin
+      iso_hold_q <= 1'b1;
+    end else if (iso_write_done) begin
+      iso_hold_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       extent_q <= '0;
-    end else if (write_accept && (decode_q.sel == REG_EXTENT)) begin
+    end else if (iso_write_done && (decode_q.sel == REG_EXTENT)) begin
       extent_q[decode_q.port][decode_q.index].valid   <= apb_pwdata[31];
       extent_q[decode_q.port][decode_q.index].granule <= apb_pwdata[DEV_GRAN_W-1:0];
     end
@@ -511,7 +533,7 @@ module hbc_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owner_q <= '0;
-    end else if (write_accept && (decode_q.sel == REG_OWNER)) begin
+    end else if (iso_write_done && (decode_q.sel == REG_OWNER)) begin
       owner_q[decode_q.granule].valid <= apb_pwdata[31];
       owner_q[decode_q.granule].port  <= apb_pwdata[PORT_W-1:0];
     end
@@ -647,6 +669,7 @@ module hbc_regs
 
   assign cfg_extent = extent_q;
   assign cfg_owner = owner_q;
+  assign iso_hold = iso_hold_q;
   assign cfg_region = region_q;
   assign cfg_region_stack = region_stack_q;
   assign cfg_cur_table = cur_table_q;

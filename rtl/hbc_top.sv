@@ -145,6 +145,7 @@ module hbc_top
   hbc_wline_t    [NUM_STACKS-1:0][NUM_CH-1:0]            router_in_line;
   logic          [NUM_STACKS-1:0][NUM_CH-1:0]            router_adm_valid;
   logic          [NUM_STACKS-1:0][NUM_CH-1:0][TAG_W-1:0] router_adm_tag;
+  logic          [NUM_PORTS-1:0][NUM_STACKS-1:0]            ingress_adm_rd_valid;
   logic          [NUM_PORTS-1:0][NUM_STACKS-1:0]            ingress_adm_valid;
   logic          [NUM_PORTS-1:0][NUM_STACKS-1:0][TAG_W-1:0] ingress_adm_tag;
   logic          [NUM_STACKS-1:0]                        mig_adm_rd_valid;
@@ -191,6 +192,13 @@ module hbc_top
   logic           [NUM_PORTS-1:0] ingress_evt_region_err;
   hbc_err_event_t [NUM_PORTS-1:0] ingress_err_event;
 
+  // ISOLATION FENCE
+  logic                 regs_ingress_iso_hold;
+  logic [NUM_PORTS-1:0] ingress_regs_iso_busy;
+  logic                 ingress_regs_any_busy;
+
+  assign ingress_regs_any_busy = |ingress_regs_iso_busy;
+
   // REGISTER BLOCK
   hbc_regs u_regs (
     .clk             (clk),
@@ -210,6 +218,8 @@ module hbc_top
     .cfg_rebal       (cfg_rebal),
     .cfg_extent      (cfg_extent),
     .cfg_owner       (cfg_owner),
+    .iso_hold        (regs_ingress_iso_hold),
+    .iso_busy        (ingress_regs_any_busy),
     .cfg_region      (cfg_region),
     .cfg_region_stack(cfg_region_stack),
     .cfg_cur_table   (cfg_cur_table),
@@ -336,6 +346,8 @@ module hbc_top
       .axi_rlast       (s_axi_rlast[port]),
       .cfg_extent      (cfg_extent[port]),
       .cfg_owner       (cfg_owner),
+      .iso_hold        (regs_ingress_iso_hold),
+      .iso_busy        (ingress_regs_iso_busy[port]),
       .map_rd_valid    (map_in_valid[2*port]),
       .map_rd_ready    (map_in_ready[2*port]),
       .map_rd_req      (map_in_req[2*port]),
@@ -347,6 +359,7 @@ module hbc_top
       .map_rd_err_tag  (map_err_tag[2*port]),
       .map_wr_err_valid(map_err_valid[2*port+1]),
       .map_wr_err_tag  (map_err_tag[2*port+1]),
+      .adm_rd_valid    (ingress_adm_rd_valid[port]),
       .adm_wr_valid    (ingress_adm_valid[port]),
       .adm_wr_tag      (ingress_adm_tag[port]),
       .ret_valid       (drain_dest_valid[port]),
@@ -393,7 +406,8 @@ module hbc_top
     end
 
     for (genvar stack = 0; stack < NUM_STACKS; stack++) begin : g_adm
-      assign ingress_adm_valid[port][stack] = router_adm_valid[stack][2*port+1];
+      assign ingress_adm_rd_valid[port][stack] = router_adm_valid[stack][2*port];
+      assign ingress_adm_valid[port][stack]    = router_adm_valid[stack][2*port+1];
       assign ingress_adm_tag[port][stack]   = router_adm_tag[stack][2*port+1];
     end
   end

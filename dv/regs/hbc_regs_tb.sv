@@ -41,6 +41,8 @@ module hbc_regs_tb
     input  logic [NUM_STACKS*PCS_PER_STACK-1:0] evt_refpb_flat,
     input  logic [NUM_STACKS*PCS_PER_STACK-1:0] evt_refab_flat,
     output logic                                sw_mig_start,
+    output logic                                iso_hold,
+    input  logic                                iso_busy,
     output logic                                irq,
     // probes into the configuration outputs
     input  logic [                REGION_W-1:0] probe_region,
@@ -123,6 +125,8 @@ module hbc_regs_tb
       .cfg_rebal       (cfg_rebal),
       .cfg_extent      (cfg_extent),
       .cfg_owner       (cfg_owner),
+      .iso_hold        (iso_hold),
+      .iso_busy        (iso_busy),
       .cfg_region      (cfg_region),
       .cfg_region_stack(cfg_region_stack),
       .cfg_cur_table   (cfg_cur_table),

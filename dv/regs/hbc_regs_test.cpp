@@ -103,6 +103,7 @@ static void clear_inputs() {
   g_top->probe_stack = 0;
   g_top->probe_port = 0;
   g_top->probe_granule = 0;
+  g_top->iso_busy = 0;
 }
 
 static void reset() {
@@ -566,6 +567,77 @@ static void test_unmapped() {
     check(apb_write(addr, 0), "no PSLVERR writing unmapped 0x%04x", addr);
   }
   compare_snapshot(before, "unmapped writes");
+}
+
+// EXTENT AND OWNER FENCE
+// An extent or owner write holds the ingress exits from its setup phase and keeps PREADY low while
+// lines are in flight. It takes effect only at the edge that ends the access phase.
+static uint32_t fence_probe(bool extent) {
+  g_top->eval();
+  return extent ? g_top->probe_extent : g_top->probe_owner;
+}
+
+static void fenced_write(uint32_t addr, bool extent, uint32_t data, uint32_t old_value, int busy_cycles) {
+  g_top->apb_psel = 1;
+  g_top->apb_penable = 0;
+  g_top->apb_pwrite = 1;
+  g_top->apb_paddr = addr;
+  g_top->apb_pwdata = data;
+  g_top->iso_busy = busy_cycles > 0;
+  g_top->eval();
+  check(!g_top->iso_hold, "hold raised in the setup phase of 0x%04x", addr);
+  tick();
+  g_top->apb_penable = 1;
+  for (int i = 0; i < busy_cycles; i++) {
+    g_top->eval();
+    check(g_top->iso_hold, "no hold in access cycle %d of 0x%04x", i, addr);
+    check(!g_top->apb_pready, "PREADY high with lines in flight, cycle %d of 0x%04x", i, addr);
+    check(fence_probe(extent) == old_value, "0x%04x changed while lines were in flight", addr);
+    tick();
+    if (i + 1 == busy_cycles) g_top->iso_busy = 0;
+  }
+  g_top->eval();
+  check(g_top->iso_hold, "no hold in the last access cycle of 0x%04x", addr);
+  check(g_top->apb_pready, "PREADY low with no line in flight on 0x%04x", addr);
+  check(!g_top->apb_pslverr, "PSLVERR on 0x%04x", addr);
+  check(fence_probe(extent) == old_value, "0x%04x changed before its access phase ended", addr);
+  tick();
+  g_top->apb_psel = 0;
+  g_top->apb_penable = 0;
+  g_top->apb_pwrite = 0;
+  g_top->eval();
+  check(!g_top->iso_hold, "hold kept after 0x%04x completed", addr);
+  check(fence_probe(extent) == data, "0x%04x not written when its access phase ended", addr);
+}
+
+static void test_fence() {
+  const uint32_t extent_addr = HBC_EXTENT(kPorts - 1, 5);
+  const uint32_t owner_addr = HBC_OWNER(kDevGranules - 2);
+  write_ok(extent_addr, 0);
+  write_ok(owner_addr, 0);
+  for (int busy = 0; busy < 4; busy++) {
+    const uint32_t extent_value = 0x80000000u | uint32_t(busy + 1);
+    const uint32_t owner_value = 0x80000000u | uint32_t(busy % kPorts);
+    g_top->probe_port = kPorts - 1;
+    g_top->probe_index = 5;
+    g_top->probe_granule = kDevGranules - 2;
+    const uint32_t extent_before = read_ok(extent_addr);
+    const uint32_t owner_before = read_ok(owner_addr);
+    fenced_write(extent_addr, true, extent_value, extent_before, busy);
+    check(read_ok(extent_addr) == extent_value, "EXTENT after a write that waited %d cycles", busy);
+    fenced_write(owner_addr, false, owner_value, owner_before, busy);
+    check(read_ok(owner_addr) == owner_value, "OWNER after a write that waited %d cycles", busy);
+  }
+
+  // busy lines never stall other registers
+  g_top->iso_busy = 1;
+  write_ok(HBC_INT_ENABLE, 0x5);
+  check(read_ok(HBC_INT_ENABLE) == 0x5, "INT_ENABLE written while lines are in flight");
+  check(!g_top->iso_hold, "hold raised by an INT_ENABLE write");
+  read_ok(extent_addr);
+  check(!g_top->iso_hold, "hold raised by an EXTENT read");
+  g_top->iso_busy = 0;
+  write_ok(HBC_INT_ENABLE, 0);
 }
 
 // TABLES, EXTENTS AND OWNERS
@@ -1146,6 +1218,7 @@ int main(int argc, char **argv) {
   run_test("read_only", test_read_only);
   run_test("unmapped", test_unmapped);
   run_test("tables", [&] { test_tables(rng); });
+  run_test("extent_fence", test_fence);
   run_test("regions", test_regions);
   run_test("table_rules", test_table_rules);
   run_test("mig_ctrl", test_mig_ctrl);

@@ -2,49 +2,57 @@
 module hbc_ingress_chk
   import hbc_pkg::*;
 #(
-    parameter int unsigned ID_W = 8
+    parameter int unsigned PORT_ID = 0,
+    parameter int unsigned ID_W    = 8
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            axi_awvalid,
-    input logic                            axi_awready,
-    input logic           [      ID_W-1:0] axi_awid,
-    input logic           [AXI_ADDR_W-1:0] axi_awaddr,
-    input logic           [           7:0] axi_awlen,
-    input logic           [           2:0] axi_awsize,
-    input logic           [           1:0] axi_awburst,
-    input logic                            axi_wvalid,
-    input logic                            axi_wready,
-    input logic           [AXI_DATA_W-1:0] axi_wdata,
-    input logic           [AXI_STRB_W-1:0] axi_wstrb,
-    input logic                            axi_wlast,
-    input logic                            axi_bvalid,
-    input logic                            axi_bready,
-    input logic           [      ID_W-1:0] axi_bid,
-    input logic           [           1:0] axi_bresp,
-    input logic                            axi_arvalid,
-    input logic                            axi_arready,
-    input logic           [      ID_W-1:0] axi_arid,
-    input logic           [AXI_ADDR_W-1:0] axi_araddr,
-    input logic           [           7:0] axi_arlen,
-    input logic           [           2:0] axi_arsize,
-    input logic           [           1:0] axi_arburst,
-    input logic                            axi_rvalid,
-    input logic                            axi_rready,
-    input logic           [      ID_W-1:0] axi_rid,
-    input logic           [AXI_DATA_W-1:0] axi_rdata,
-    input logic           [           1:0] axi_rresp,
-    input logic                            axi_rlast,
-    input logic                            map_rd_valid,
-    input logic                            map_rd_ready,
-    input hbc_line_req_t                   map_rd_req,
-    input logic                            map_wr_valid,
-    input logic                            map_wr_ready,
-    input hbc_line_req_t                   map_wr_req,
-    input hbc_wline_t                      map_wr_line,
-    input logic                            evt_iso_err,
-    input logic                            evt_region_err,
-    input hbc_err_event_t                  err_event
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               axi_awvalid,
+    input logic                               axi_awready,
+    input logic           [         ID_W-1:0] axi_awid,
+    input logic           [   AXI_ADDR_W-1:0] axi_awaddr,
+    input logic           [              7:0] axi_awlen,
+    input logic           [              2:0] axi_awsize,
+    input logic           [              1:0] axi_awburst,
+    input logic                               axi_wvalid,
+    input logic                               axi_wready,
+    input logic           [   AXI_DATA_W-1:0] axi_wdata,
+    input logic           [   AXI_STRB_W-1:0] axi_wstrb,
+    input logic                               axi_wlast,
+    input logic                               axi_bvalid,
+    input logic                               axi_bready,
+    input logic           [         ID_W-1:0] axi_bid,
+    input logic           [              1:0] axi_bresp,
+    input logic                               axi_arvalid,
+    input logic                               axi_arready,
+    input logic           [         ID_W-1:0] axi_arid,
+    input logic           [   AXI_ADDR_W-1:0] axi_araddr,
+    input logic           [              7:0] axi_arlen,
+    input logic           [              2:0] axi_arsize,
+    input logic           [              1:0] axi_arburst,
+    input logic                               axi_rvalid,
+    input logic                               axi_rready,
+    input logic           [         ID_W-1:0] axi_rid,
+    input logic           [   AXI_DATA_W-1:0] axi_rdata,
+    input logic           [              1:0] axi_rresp,
+    input logic                               axi_rlast,
+    input hbc_extent_t    [HOST_GRANULES-1:0] cfg_extent,
+    input hbc_owner_t     [ DEV_GRANULES-1:0] cfg_owner,
+    input logic                               iso_hold,
+    input logic                               iso_busy,
+    input logic                               rd_line_exit,
+    input logic                               wr_line_exit,
+    input logic           [              5:0] flight_q,
+    input logic                               map_rd_valid,
+    input logic                               map_rd_ready,
+    input hbc_line_req_t                      map_rd_req,
+    input logic                               map_wr_valid,
+    input logic                               map_wr_ready,
+    input hbc_line_req_t                      map_wr_req,
+    input hbc_wline_t                         map_wr_line,
+    input logic                               evt_iso_err,
+    input logic                               evt_region_err,
+    input hbc_err_event_t                     err_event
 );
 
   localparam int unsigned ORDER_DEPTH = 256;
@@ -85,6 +93,38 @@ module hbc_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n) map_rd_valid |-> !map_rd_req.is_write);
   map_wr_kind :
   assert property (@(posedge clk) disable iff (!rst_n) map_wr_valid |-> map_wr_req.is_write);
+
+  // ISOLATION AT THE EXIT
+  // A line offered to the address map must belong to this port in the tables of the same cycle.
+  // Each property is one expression so that it can also be proved as it stands.
+  function automatic logic line_owned(input logic [DEV_LINE_W-1:0] line);
+    logic [DEV_GRAN_W-1:0] granule;
+    logic                  mapped;
+    granule = line[DEV_LINE_W-1-:DEV_GRAN_W];
+    mapped  = 1'b0;
+    for (int g = 0; g < HOST_GRANULES; g++) begin
+      mapped = mapped || (cfg_extent[g].valid && cfg_extent[g].granule == granule);
+    end
+    return mapped && cfg_owner[granule].valid && (cfg_owner[granule].port == PORT_W'(PORT_ID));
+  endfunction
+
+  map_rd_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) !map_rd_valid || line_owned(
+      map_rd_req.line
+  ));
+  map_wr_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) !map_wr_valid || line_owned(
+      map_wr_req.line
+  ));
+
+  // Exits stay closed while an extent or owner write waits, and the count of lines past them
+  // never wraps.
+  exit_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !iso_hold || !(rd_line_exit || wr_line_exit));
+  flight_room :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_q < 6'd40);
+  flight_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) iso_busy == (flight_q != '0));
 
   // ERROR EVENTS
   iso_pulse :
@@ -154,4 +194,7 @@ module hbc_ingress_chk
 
 endmodule
 
-bind hbc_ingress hbc_ingress_chk #(.ID_W(ID_W)) chk (.*);
+bind hbc_ingress hbc_ingress_chk #(
+    .PORT_ID(PORT_ID),
+    .ID_W   (ID_W)
+) chk (.*);

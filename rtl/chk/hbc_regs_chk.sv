@@ -19,6 +19,8 @@ module hbc_regs_chk
     input hbc_rebal_cfg_t                                           cfg_rebal,
     input hbc_extent_t       [    NUM_PORTS-1:0][HOST_GRANULES-1:0] cfg_extent,
     input hbc_owner_t        [ DEV_GRANULES-1:0]                    cfg_owner,
+    input logic                                                     iso_hold,
+    input logic                                                     iso_busy,
     input hbc_region_cfg_t   [  NUM_REGIONS-1:0]                    cfg_region,
     input hbc_region_stack_t [  NUM_REGIONS-1:0][   NUM_STACKS-1:0] cfg_region_stack,
     input hbc_table_entry_t  [  NUM_REGIONS-1:0][TABLE_ENTRIES-1:0] cfg_cur_table,
@@ -42,12 +44,12 @@ module hbc_regs_chk
   assign apb_write_refused = apb_access && apb_pwrite && apb_pslverr;
 
   // APB
-  a_pready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready);
+  a_pready_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n) !apb_pready |-> iso_hold && iso_busy);
 
   a_access_after_setup :
   assert property (@(posedge clk) disable iff (!rst_n) apb_access |-> $past(
-      apb_psel && !apb_penable
+      apb_psel && (!apb_penable || !apb_pready)
   ) && $stable(
       apb_paddr
   ) && $stable(
@@ -70,6 +72,17 @@ module hbc_regs_chk
   a_unmapped_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     apb_access && !apb_pwrite && apb_pslverr |-> (apb_prdata == '0));
+
+  // ISOLATION FENCE
+  a_hold_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) iso_hold |-> apb_access && apb_pwrite);
+
+  a_tables_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n) iso_busy || !iso_hold |=> $stable(
+      cfg_extent
+  ) && $stable(
+      cfg_owner
+  ));
 
   // REFUSED WRITES
   // Hardware sources (swap, rebalancer) are excluded because they may change

@@ -232,7 +232,7 @@
 /* COUNTERS */
 #define HBC_CNT_RD_LINES(p)         (0x500u + 8u * (p))
 #define HBC_CNT_WR_LINES(p)         (0x504u + 8u * (p))
-#define HBC_CNT_ISO_ERR             0x520u
+#define HBC_CNT_ISO_ERR             0x520u /* failed bursts and revoked lines */
 #define HBC_CNT_REGION_ERR          0x524u
 #define HBC_CNT_REFPB(s)            (0x528u + 8u * (s))
 #define HBC_CNT_REFAB(s)            (0x52Cu + 8u * (s))
@@ -264,7 +264,11 @@
 #define HBC_REGION_SHARE_HOME_MASK      0x00007F00u
 #define HBC_REGION_SHARE_RESET          0x00000000u
 
-/* EXTENTS AND OWNERS */
+/* EXTENTS AND OWNERS
+ * An EXTENT or OWNER write completes only once every line that left a host
+ * port's ingress before it has reached its PC queue, so PREADY can be low for
+ * some cycles. Lines that leave later are checked against the new value and
+ * are revoked with DECERR if their port no longer owns the granule. */
 #define HBC_EXTENT(p, g)            (0x2000u + 0x100u * (p) + 4u * (g))
 #define HBC_EXTENT_GRANULE_SHIFT    0u
 #define HBC_EXTENT_GRANULE_MASK     ((1u << HBC_DEV_GRAN_W) - 1u)
