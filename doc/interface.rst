@@ -368,7 +368,7 @@ in its PC queue and, if its line is being copied by a migration, the end of that
   migration runs, completes by its 8th access cycle.
 
 When the write completes, every line checked against the old value is in its PC queue, where
-same-line order is kept. A port that becomes the owner can therefore use the granule as soon as the
+same-line order is kept, or has completed as a line outside every region. A port that becomes the owner can therefore use the granule as soon as the
 write completes, and none of its accesses can be overtaken by a line of the previous owner. The
 previous owner's later lines fail the owner check and are revoked, so one OWNER write is enough to
 move a granule between ports.
