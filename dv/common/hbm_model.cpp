@@ -1,5 +1,6 @@
 #include "hbm_model.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 
@@ -71,6 +72,16 @@ void HbmPcModel::reset() {
   last_refab_ = kNever;
   col_row_ = -1;
 
+  clear_credits();
+  max_refreshing_ = 0;
+  refreshing_hist_.fill(0);
+  for (auto& starts : refpb_starts_) starts.clear();
+  refab_starts_.clear();
+
+  acts_ = reads_ = writes_ = refpb_ = refab_ = precharges_ = 0;
+}
+
+void HbmPcModel::clear_credits() {
   ticks_total_ = 0;
   pending_ticks_ = 0;
   refs_total_.fill(0);
@@ -78,13 +89,32 @@ void HbmPcModel::reset() {
   ticks_hist_.fill(0);
   over_postpone_.fill(false);
   over_pullin_.fill(false);
+  deadline_ticks_total_ = 0;
+  pending_deadline_ticks_ = 0;
+  deadline_hist_.fill(0);
+  over_deadline_.fill(false);
 
   pending_reads_.clear();
   pending_writes_.clear();
   rdata_valid_ = false;
   rdata_.fill(0);
+}
 
-  acts_ = reads_ = writes_ = refpb_ = refab_ = precharges_ = 0;
+void HbmPcModel::restart_controller() {
+  clear_credits();
+  col_row_ = -1;
+}
+
+uint64_t HbmPcModel::refresh_overlap(int bank, uint64_t from, uint64_t to) const {
+  uint64_t total = 0;
+  auto add = [&](int64_t start, int64_t length) {
+    const int64_t low = std::max<int64_t>(start, int64_t(from));
+    const int64_t high = std::min<int64_t>(start + length, int64_t(to));
+    if (high > low) total += uint64_t(high - low);
+  };
+  for (int64_t start : refpb_starts_[size_t(bank)]) add(start, timing_->rfcpb);
+  for (int64_t start : refab_starts_) add(start, timing_->rfcab);
+  return total;
 }
 
 void HbmPcModel::refresh_tick() { pending_ticks_++; }
@@ -131,6 +161,8 @@ void HbmPcModel::edge(uint64_t cycle, const HbmRowCmd& row, const HbmColCmd& col
 
   ticks_total_ += pending_ticks_;
   pending_ticks_ = 0;
+  deadline_ticks_total_ += pending_deadline_ticks_;
+  pending_deadline_ticks_ = 0;
 
   col_row_ = -1;
   if (col.valid) apply_col(t, col);
@@ -199,6 +231,7 @@ void HbmPcModel::apply_col(int64_t t, const HbmColCmd& col) {
     r.due = t + tm.rl;
     if (!b.open || !peek_line(col.bank, b.row, col.col, r.data.data())) r.data.fill(0);
     pending_reads_.push_back(r);
+    if (b.open) last_read_at_[key(col.bank, b.row, col.col)] = t;
     b.rd = t;
     last_rd_any_ = t;
     reads_++;
@@ -311,8 +344,10 @@ void HbmPcModel::apply_row(int64_t t, const HbmRowCmd& row) {
     }
     case HBM_ROW_PRE: {
       if (!banks_[row.bank].open) {
-        std::snprintf(detail, sizeof detail, "PRE to closed bank %d", row.bank);
-        flag(t, "bank_state", detail);
+        if (!pre_to_closed_legal) {
+          std::snprintf(detail, sizeof detail, "PRE to closed bank %d", row.bank);
+          flag(t, "bank_state", detail);
+        }
       } else {
         close_bank(t, row.bank, "PRE");
       }
@@ -349,6 +384,8 @@ void HbmPcModel::apply_row(int64_t t, const HbmRowCmd& row) {
       }
       b.refpb = t;
       last_refpb_any_ = t;
+      refpb_starts_[size_t(row.bank)].push_back(t);
+      if (refpb_starts_[size_t(row.bank)].size() > 16) refpb_starts_[size_t(row.bank)].pop_front();
       refs_total_[row.bank]++;
       refpb_++;
       break;
@@ -369,6 +406,8 @@ void HbmPcModel::apply_row(int64_t t, const HbmRowCmd& row) {
         flag(t, "tRFCpb", detail);
       }
       last_refab_ = t;
+      refab_starts_.push_back(t);
+      if (refab_starts_.size() > 16) refab_starts_.pop_front();
       for (int j = 0; j < kBanks; j++) refs_total_[j]++;
       refab_++;
       break;
@@ -424,8 +463,30 @@ void HbmPcModel::check_bounds(int64_t t) {
   ticks_hist_[2] = ticks_hist_[1];
   ticks_hist_[1] = ticks_hist_[0];
   ticks_hist_[0] = ticks_total_;
+  deadline_hist_[2] = deadline_hist_[1];
+  deadline_hist_[1] = deadline_hist_[0];
+  deadline_hist_[0] = deadline_ticks_total_;
+
+  int refreshing = 0;
+  for (int j = 0; j < kBanks; j++) {
+    if (t - banks_[j].refpb < tm.rfcpb) refreshing++;
+  }
+  refreshing_hist_[size_t(refreshing)]++;
+  max_refreshing_ = std::max(max_refreshing_, refreshing);
 
   for (int j = 0; j < kBanks; j++) {
+    if (deadline_check) {
+      const int64_t late_owed = deadline_hist_[2] - refs_total_[j];
+      const bool late = late_owed > tm.postpone_limit;
+      if (late && !over_deadline_[j]) {
+        char detail[160];
+        std::snprintf(detail, sizeof detail, "bank %d owes %lld refreshes against the hot deadline, limit %d", j,
+                      (long long)late_owed, tm.postpone_limit);
+        flag(t, "hot_deadline", detail);
+      }
+      over_deadline_[j] = late;
+    }
+
     int64_t late_owed = ticks_hist_[2] - refs_total_[j];
     bool over = late_owed > tm.postpone_limit;
     if (over && !over_postpone_[j]) {
@@ -469,6 +530,7 @@ bool HbmTickModel::edge(bool refresh_enable, bool phy_ready, uint8_t temperature
     tick = true;
     counter_ = 0;
   } else if (counter_ > period - 1) {
+    tick = fire_when_past;
     counter_ = 0;
   } else {
     counter_++;
@@ -484,4 +546,40 @@ bool HbmTickModel::edge(bool refresh_enable, bool phy_ready, uint8_t temperature
   sync2_ = sync1_;
   sync1_ = temperature;
   return tick;
+}
+
+// TICK DEADLINE
+void HbmTickDeadline::reset() { *this = HbmTickDeadline(); }
+
+bool HbmTickDeadline::edge(uint64_t cycle, bool counting, bool hot, bool tick, int trefi) {
+  const int64_t t = int64_t(cycle);
+  const int64_t tolerance = 2;
+  if (!counting) {
+    running_ = false;
+    was_hot_ = hot;
+    return true;
+  }
+  if (!running_) {
+    running_ = true;
+    flagged_ = false;
+    last_tick_ = t;
+    hot_since_ = t;
+  }
+  if (hot && !was_hot_) hot_since_ = t;
+  was_hot_ = hot;
+
+  int64_t due = last_tick_ + trefi;
+  if (hot) due = std::min(due, std::max(last_tick_, hot_since_) + trefi / 2);
+  if (tick) {
+    worst_gap_ = std::max(worst_gap_, t - last_tick_);
+    worst_late_ = std::max(worst_late_, t - due);
+    last_tick_ = t;
+    flagged_ = false;
+    return true;
+  }
+  if (t > due + tolerance && !flagged_) {
+    flagged_ = true;
+    return false;
+  }
+  return true;
 }

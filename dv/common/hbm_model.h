@@ -44,6 +44,20 @@ class HbmPcModel {
   // Banks closed, timing history and refresh credits cleared. Contents are kept.
   void reset();
 
+  // Reset of the controller alone. The DRAM keeps its open rows, the timers of commands already
+  // issued and its contents, while the refresh credits and the data in flight are cleared with the
+  // controller's own state.
+  void restart_controller();
+
+  // A PRE to a closed bank is a no-op for the DRAM. It is flagged unless this is set.
+  bool pre_to_closed_legal = false;
+
+  // Second tick stream that the postponement bound is also checked against (rule hot_deadline).
+  // It comes from a tick model that meets the hot refresh deadline, so a bank that keeps to the
+  // limit against a later tick still shows up.
+  bool deadline_check = false;
+  void deadline_tick() { pending_deadline_ticks_++; }
+
   // One owed refresh for every bank. Call it after edge() of the tick cycle, so it counts from the
   // next edge on.
   void refresh_tick();
@@ -89,6 +103,19 @@ class HbmPcModel {
   // Violation count per rule name, for the self-test.
   uint64_t rule_count(const std::string& rule) const;
 
+  // REFRESH SPREAD
+  // Most banks inside tRFCpb at once, and the cycles spent with each count (index 0 to 16).
+  int max_refreshing() const { return max_refreshing_; }
+  uint64_t refreshing_cycles(int count) const { return refreshing_hist_[size_t(count)]; }
+  // Cycles in [from, to) in which the bank was inside tRFCpb or the PC inside tRFCab, from the
+  // last 16 refreshes of the bank.
+  uint64_t refresh_overlap(int bank, uint64_t from, uint64_t to) const;
+  // Cycle of the last RD to the location, -1 if none.
+  int64_t last_read(int bank, int row, int col) const {
+    auto it = last_read_at_.find(key(bank, row, col));
+    return it == last_read_at_.end() ? -1 : it->second;
+  }
+
  private:
   struct Bank {
     bool open;
@@ -106,6 +133,7 @@ class HbmPcModel {
   };
 
   void flag(int64_t cycle, const char* rule, const std::string& detail);
+  void clear_credits();
   void apply_col(int64_t t, const HbmColCmd& col);
   void apply_row(int64_t t, const HbmRowCmd& row);
   void close_bank(int64_t t, int bank, const char* cmd);
@@ -136,6 +164,15 @@ class HbmPcModel {
   std::array<int64_t, 3> ticks_hist_;
   std::array<bool, kBanks> over_postpone_;
   std::array<bool, kBanks> over_pullin_;
+  int64_t deadline_ticks_total_;
+  int pending_deadline_ticks_;
+  std::array<int64_t, 3> deadline_hist_;
+  std::array<bool, kBanks> over_deadline_;
+
+  int max_refreshing_;
+  std::array<uint64_t, kBanks + 1> refreshing_hist_;
+  std::array<std::deque<int64_t>, kBanks> refpb_starts_;
+  std::deque<int64_t> refab_starts_;
 
   std::deque<PendingRead> pending_reads_;
   std::deque<PendingWrite> pending_writes_;
@@ -143,6 +180,7 @@ class HbmPcModel {
   std::array<uint32_t, kBeatWords> rdata_;
 
   std::unordered_map<uint64_t, std::array<uint8_t, 64>> lines_;
+  std::unordered_map<uint64_t, int64_t> last_read_at_;
 
   uint64_t violations_;
   std::vector<std::string> messages_;
@@ -156,6 +194,9 @@ class HbmTickModel {
  public:
   HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis);
   void reset();
+  // A counter already past the halved period fires a tick at once instead of returning to 0
+  // without one.
+  bool fire_when_past = false;
   // Inputs of this cycle. Returns true in the cycle a tick fires.
   bool edge(bool refresh_enable, bool phy_ready, uint8_t temperature);
   bool hot() const { return hot_; }
@@ -168,6 +209,28 @@ class HbmTickModel {
   uint8_t sync1_, sync2_;
   bool hot_;
   int counter_;
+};
+
+// Deadline of the next tick of one stack. It is due one cool period after the last tick and, while
+// the stack is hot, also one hot period after the later of the last tick and the rise of the hot
+// flag. The check allows the two cycles by which the block's tick may differ from the model's.
+class HbmTickDeadline {
+ public:
+  void reset();
+  // State after the tick model's edge of this cycle. Returns false in the cycle a tick becomes
+  // overdue.
+  bool edge(uint64_t cycle, bool counting, bool hot, bool tick, int trefi);
+  int64_t worst_gap() const { return worst_gap_; }  // longest cycles between ticks seen
+  int64_t worst_late() const { return worst_late_; }
+
+ private:
+  bool running_ = false;
+  bool was_hot_ = false;
+  bool flagged_ = false;
+  int64_t last_tick_ = 0;
+  int64_t hot_since_ = 0;
+  int64_t worst_gap_ = 0;
+  int64_t worst_late_ = 0;
 };
 
 #endif

@@ -535,6 +535,74 @@ void tick_rules() {
   report("hot clear level saturates", ok && tick.hot(), "hot flag cleared below a zero clear level");
 }
 
+
+// CONTROLLER RESET WITH THE DRAM RUNNING
+void restart_rules() {
+  Script open_row(HbmTiming::defaults());
+  open_row.act(0, 3, 5);
+  open_row.run(30);
+  open_row.model().restart_controller();
+  open_row.act(31, 3, 7);
+  open_row.run(60);
+  report("restart keeps the open row", open_row.model().rule_count("bank_state") == 1,
+         "ACT to the open bank not flagged after the restart");
+
+  Script refresh(HbmTiming::defaults());
+  refresh.row(10, HBM_ROW_REFPB, 4);
+  refresh.run(30);
+  refresh.model().restart_controller();
+  refresh.act(40, 4, 0);
+  refresh.run(80);
+  report("restart keeps tRFCpb", refresh.model().rule_count("tRFCpb") == 1, "ACT inside tRFCpb not flagged");
+
+  Script credits(HbmTiming::defaults());
+  for (int i = 0; i < 8; i++) credits.tick(10 + 10 * i);
+  credits.run(100);
+  credits.model().restart_controller();
+  credits.tick(101);
+  credits.run(120);
+  report("restart clears credits", credits.model().owed(0) == 1 && credits.model().violations() == 0,
+         "owed count kept across the restart");
+
+  rule_pair("bank_state", [](Script& s, bool bad) {
+    s.model().pre_to_closed_legal = !bad;
+    s.pre(10, 2);
+  });
+}
+
+// HOT DEADLINE
+void deadline_rules() {
+  rule_pair("hot_deadline", [](Script& s, bool bad) {
+    s.model().deadline_check = true;
+    s.timing().postpone_limit = 1;
+    s.run(10);
+    s.model().deadline_tick();
+    if (!bad) return;
+    s.run(20);
+    s.model().deadline_tick();
+  });
+
+  int trefi = 1560, threshold = 192, hysteresis = 16;
+  for (bool at_once : {false, true}) {
+    HbmTickModel tick(&trefi, &threshold, &hysteresis);
+    tick.fire_when_past = at_once;
+    HbmTickDeadline deadline;
+    bool overdue = false;
+    int fired = -1;
+    for (int c = 0; c < 4000; c++) {
+      const bool now = tick.edge(true, true, c >= 1560 + 1000 ? 230 : 100);
+      if (now && c > 1560 && fired < 0) fired = c;
+      overdue = overdue || !deadline.edge(uint64_t(c), true, tick.hot(), now, trefi);
+    }
+    if (at_once) {
+      report("tick at once past the halved period", fired == 1560 + 1000 + 3 && !overdue,
+             "first hot tick at " + std::to_string(fired));
+    } else {
+      report("deadline flags a skipped tick", overdue, "a 1783-cycle gap not flagged");
+    }
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -543,6 +611,8 @@ int main() {
   data_rules();
   refresh_rules();
   tick_rules();
+  restart_rules();
+  deadline_rules();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
