@@ -88,7 +88,7 @@ void AxiHostAgent::drive(AxiDrive& pins) {
     pins.awvalid = true;
     pins.aw = aw_queue_.front()->ax;
   }
-  if (!w_queue_.empty()) {
+  if (!w_queue_.empty() && (!hold_w || w_holding_)) {
     TlmBurst* burst = w_queue_.front();
     WState& state = w_state_[burst];
     bool may_send = state.aw_done || state.lead_allowed;
@@ -175,6 +175,7 @@ void AxiHostAgent::sample(const AxiDrive& pins, const AxiSample& dut, uint64_t c
         error(text + message);
       }
       resp_count[dut.bresp & 3]++;
+      if (on_write_resp) on_write_resp(*burst, dut.bresp, cycle);
       writes_done++;
       release(burst);
     }
@@ -200,10 +201,12 @@ void AxiHostAgent::sample(const AxiDrive& pins, const AxiSample& dut, uint64_t c
       error(text);
     }
     std::string message;
+    const int beat = burst->beats_seen;
     if (!tlm_->on_read_beat(*burst, dut.rresp, dut.rdata, cycle, message)) {
       std::snprintf(text, sizeof text, "cycle %llu: ", (unsigned long long)cycle);
       error(text + message);
     }
+    if (on_read_beat) on_read_beat(*burst, beat, dut.rresp, dut.rdata, cycle);
     resp_count[dut.rresp & 3]++;
     if (burst->done) {
       if (burst->handshake_cycle >= window_start && burst->handshake_cycle < window_end) {

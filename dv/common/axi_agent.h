@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <string>
@@ -50,6 +51,12 @@ class AxiHostAgent {
   AxiHostAgent(int port, Tlm* tlm, DvRandom* rng) : port_(port), tlm_(tlm), rng_(rng) {}
 
   AxiKnobs knobs;
+  bool hold_w = false;  // no W beat is presented while set
+
+  // OBSERVERS
+  // Called after the model has checked a read beat or a B.
+  std::function<void(const TlmBurst&, int beat, int resp, const uint8_t* data, uint64_t cycle)> on_read_beat;
+  std::function<void(const TlmBurst&, int resp, uint64_t cycle)> on_write_resp;
 
   void queue_write(const AxiBurst& aw, const std::vector<TlmWriteBeat>& beats);
   void queue_read(const AxiBurst& ar);

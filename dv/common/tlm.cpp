@@ -459,6 +459,25 @@ void Tlm::on_region_change(const TlmConfig& before, uint64_t cycle) {
   }
 }
 
+void Tlm::on_isolation_change(const TlmConfig& before, uint64_t cycle) {
+  now_ = cycle;
+  for (TlmBurst* burst : outstanding_) {
+    if (!(burst->outcomes & OUT_NORMAL)) continue;
+    const bool revoked = before.legal(burst->port, burst->ax.addr) && !regs.cfg.legal(burst->port, burst->ax.addr);
+    if (!revoked || (burst->outcomes & OUT_DECERR)) continue;
+    burst->outcomes |= OUT_DECERR;
+    iso_err.max += 1;
+    err_events[1].max += 1;
+    TlmCount& lines = burst->is_write ? wr_lines[burst->port] : rd_lines[burst->port];
+    lines.min = lines.min > uint64_t(burst->ax.beats()) ? lines.min - uint64_t(burst->ax.beats()) : 0;
+    if (!burst->is_write) continue;
+    for (int i = 0; i < burst->ax.beats(); i++) {
+      if (burst->records[size_t(i)]) burst->records[size_t(i)]->poisoned = true;
+      poison(burst->line[size_t(i)], burst->wbeats[size_t(i)].strb);
+    }
+  }
+}
+
 void Tlm::drop(TlmBurst& burst) {
   outstanding_.erase(&burst);
   if (!burst.is_write && !burst.done) {

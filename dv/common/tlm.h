@@ -164,6 +164,9 @@ class Tlm {
   bool on_write_resp(TlmBurst& burst, int resp, uint64_t cycle, std::string& error);
   // A region enable moved at this cycle: bursts in flight may see either value.
   void on_region_change(const TlmConfig& before, uint64_t cycle);
+  // An extent or owner write changed the legality of some address. A burst in flight that it
+  // revokes may be answered DECERR from then on, and its writes may or may not land.
+  void on_isolation_change(const TlmConfig& before, uint64_t cycle);
   // A burst dropped by reset.
   void drop(TlmBurst& burst);
 

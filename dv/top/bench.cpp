@@ -18,6 +18,11 @@ std::string hex(uint64_t value) {
 
 }  // namespace
 
+std::vector<ExtraTest>& extra_tests() {
+  static std::vector<ExtraTest> tests;
+  return tests;
+}
+
 TopBench::TopBench(const std::string& test_name, uint64_t test_seed)
     : name(test_name), seed(test_seed), rng(dv_seed(test_name, test_seed)) {
   context.reset(new VerilatedContext);
@@ -33,7 +38,11 @@ TopBench::TopBench(const std::string& test_name, uint64_t test_seed)
     std::snprintf(label, sizeof label, "s%d.pc%d", g / kPcsPerStack, g % kPcsPerStack);
     pcs.emplace_back(new HbmPcModel(label, &timing));
   }
-  for (int s = 0; s < kNumStacks; s++) tickers.emplace_back(new HbmTickModel(&trefi, &hot_threshold, &hysteresis));
+  for (int s = 0; s < kNumStacks; s++) {
+    tickers.emplace_back(new HbmTickModel(&trefi, &hot_threshold, &hysteresis));
+    deadline_tickers.emplace_back(new HbmTickModel(&trefi, &hot_threshold, &hysteresis));
+    deadline_tickers.back()->fire_when_past = true;
+  }
   for (int p = 0; p < kNumPorts; p++) hosts.emplace_back(new AxiHostAgent(p, &tlm, &rng));
   col_seen.resize(kNumPcs);
   act_count.assign(kNumPcs, 0);
@@ -148,6 +157,7 @@ void TopBench::sample_outputs() {
       }
     }
     for (auto& ticker : tickers) ticker->reset();
+    for (auto& ticker : deadline_tickers) ticker->reset();
     return;
   }
 
@@ -155,6 +165,7 @@ void TopBench::sample_outputs() {
   for (int s = 0; s < kNumStacks; s++) {
     tick_now[s] = tickers[size_t(s)]->edge(tlm.regs.refresh_enable(), phy_ready[s], temp[s].value());
     if (tick_now[s]) ticks_seen[s]++;
+    deadline_now[s] = deadline_tickers[size_t(s)]->edge(tlm.regs.refresh_enable(), phy_ready[s], temp[s].value());
   }
   for (int g = 0; g < kNumPcs; g++) {
     const int stack = g / kPcsPerStack;
@@ -178,6 +189,9 @@ void TopBench::sample_outputs() {
     HbmPcModel& model = *pcs[size_t(g)];
     model.edge(cycle, row, col, wvalid, wvalid ? wdata : nullptr, strb);
     if (tick_now[stack]) model.refresh_tick();
+    model.deadline_check = check_hot_deadline;
+    model.pre_to_closed_legal = keep_hbm_state;
+    if (deadline_now[stack]) model.deadline_tick();
 
     if (row.valid && row.op == HBM_ROW_ACT) act_count[size_t(g)]++;
     if (row.valid && row.op == HBM_ROW_REFPB) refpb_total[stack]++;
@@ -297,8 +311,15 @@ void TopBench::assert_reset() {
   trefi = 1560;
   hot_threshold = 192;
   hysteresis = 16;
-  for (auto& pc : pcs) pc->reset();
+  for (auto& pc : pcs) {
+    if (keep_hbm_state) {
+      pc->restart_controller();
+    } else {
+      pc->reset();
+    }
+  }
   for (auto& ticker : tickers) ticker->reset();
+  for (auto& ticker : deadline_tickers) ticker->reset();
   for (int s = 0; s < kNumStacks; s++) {
     refpb_total[s] = refab_total[s] = 0;
     refpb_hist[s].clear();
@@ -363,6 +384,9 @@ void TopBench::apb_write(uint32_t addr, uint32_t data) {
            std::to_string(expected));
     }
     if (!expected) apply_register_side_effects(addr);
+    if (!expected && lenient_isolation && addr >= 0x2000 && addr < 0x3000 + 4 * uint32_t(kDevGranules)) {
+      tlm.on_isolation_change(tlm.regs.prev_cfg, at);
+    }
     if (tlm.regs.region_changed) {
       tlm.on_region_change(tlm.regs.prev_cfg, at);
       tlm.regs.region_changed = false;

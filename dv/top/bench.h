@@ -58,6 +58,22 @@ struct TrafficMix {
   int max_outstanding = 24;
 };
 
+class TopBench;
+
+// Tests that live outside the bench's own test file register here, so each binary runs them next
+// to its own list. builds is a mask (1 large, 2 small).
+struct ExtraTest {
+  const char* name;
+  std::function<void(TopBench&, std::vector<std::string>& notes)> function;
+  int builds;
+  bool standalone;  // builds its own benches, so the runner skips the final checks
+};
+std::vector<ExtraTest>& extra_tests();
+
+struct ExtraTestRegistration {
+  ExtraTestRegistration(const ExtraTest& test) { extra_tests().push_back(test); }
+};
+
 class TopBench {
  public:
   TopBench(const std::string& name, uint64_t seed);
@@ -123,6 +139,17 @@ class TopBench {
   std::vector<std::unique_ptr<HbmPcModel>> pcs;
   std::vector<std::unique_ptr<HbmTickModel>> tickers;
   bool tick_now[kNumStacks] = {};
+
+  // The PHY and DRAM are not reset with the block, so the HBM models keep their bank state and
+  // command history across a reset and accept a PRE to a closed bank.
+  bool keep_hbm_state = false;
+  // A second tick per stack that fires at once when the period halves past its count, and the
+  // postponement bound is also checked against it.
+  bool check_hot_deadline = false;
+  std::vector<std::unique_ptr<HbmTickModel>> deadline_tickers;
+  // Bursts in flight across an extent or owner write that revokes them may be answered DECERR and
+  // their writes may or may not land.
+  bool lenient_isolation = false;
   uint64_t ticks_seen[kNumStacks] = {};
 
   // command record per global PC, for the directed address checks
@@ -153,6 +180,7 @@ class TopBench {
   int traffic_ports_ = 0;
   uint32_t rdata_words_[kNumPcs][8];
   bool rdata_valid_[kNumPcs] = {};
+  bool deadline_now[kNumStacks] = {};
 };
 
 #endif

@@ -1144,11 +1144,16 @@ int main(int argc, char** argv) {
     if (arg == "+long") long_run = true;
     if (arg == "+list") {
       for (const auto& t : registry()) std::printf("%s\n", t.name);
+      for (const auto& t : extra_tests()) std::printf("%s\n", t.name);
       return 0;
     }
   }
+  std::vector<TestEntry> tests = registry();
+  for (const auto& t : extra_tests()) {
+    tests.push_back({t.name, [t](TopBench& tb, TestResult& result) { t.function(tb, result.notes); }, t.standalone});
+  }
   int passed = 0, failed = 0;
-  for (const auto& t : registry()) {
+  for (const auto& t : tests) {
     if (!only.empty() && only != t.name) continue;
     auto begin = std::chrono::steady_clock::now();
     TopBench tb(t.name, seed);

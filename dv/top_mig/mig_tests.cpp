@@ -975,11 +975,19 @@ int main(int argc, char** argv) {
       for (const auto& t : registry()) {
         if (t.builds & build) std::printf("%s\n", t.name);
       }
+      for (const auto& t : extra_tests()) {
+        if (t.builds & build) std::printf("%s\n", t.name);
+      }
       return 0;
     }
   }
+  std::vector<TestEntry> tests = registry();
+  for (const auto& t : extra_tests()) {
+    tests.push_back(
+        {t.name, [t](TopBench& tb, TestResult& result) { t.function(tb, result.notes); }, t.builds, t.standalone});
+  }
   int passed = 0, failed = 0;
-  for (const auto& t : registry()) {
+  for (const auto& t : tests) {
     if (!(t.builds & build)) continue;
     if (!only.empty() && only != t.name) continue;
     const auto begin = std::chrono::steady_clock::now();
