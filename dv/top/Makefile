@@ -11,7 +11,7 @@ BINARY   := $(OUT)/hbc_top_tb
 SELFTEST := $(ROOT)/build/top/tlm_selftest
 
 COMMON   := $(ROOT)/dv/common
-SOURCES  := $(ROOT)/dv/top/bench.cpp $(ROOT)/dv/top/tests.cpp $(COMMON)/tlm.cpp $(COMMON)/axi_burst.cpp \
+SOURCES  := $(ROOT)/dv/top/bench.cpp $(ROOT)/dv/top/tests.cpp $(ROOT)/dv/top/review_tests.cpp $(COMMON)/tlm.cpp $(COMMON)/axi_burst.cpp \
             $(COMMON)/axi_agent.cpp $(COMMON)/hbm_model.cpp
 HEADERS  := $(wildcard $(ROOT)/dv/top/*.h $(COMMON)/*.h)
 RTL      := $(shell sed 's|^|$(ROOT)/|' $(FLIST) $(CHKLIST) 2>/dev/null | grep '\.sv$$')
