@@ -68,9 +68,9 @@ std::string rule_summary(TopBench& tb, const std::vector<std::string>& rules) {
 // ISOLATION AGAINST AN OWNER CHANGE
 // Device granule 7 starts with port 0 through its host granule 2. Port 0 has a 64-line write with
 // its W beats held and a 64-line read in flight when software hands the granule to port 1 (port 0's
-// extent cleared, the owner set to 1, port 1's extent set). Port 1 then writes both pages, the write
-// read page line by line from the top, so its last lines land ahead of port 0's slower read lines,
-// and then the write page as one burst. Port 0's W beats are released after port 1's B.
+// extent cleared, the owner set to 1, port 1's extent set). Port 1 then writes the read page line
+// by line from the top, so its last lines land ahead of port 0's slower read lines, and then the
+// write page as one burst. Port 0's W beats are released after port 1's B.
 const int kSharedGranule = 7;
 const int kHostGranule = 2;
 
