@@ -110,6 +110,12 @@ class HbmPcModel {
   // Cycles in [from, to) in which the bank was inside tRFCpb or the PC inside tRFCab, from the
   // last 16 refreshes of the bank.
   uint64_t refresh_overlap(int bank, uint64_t from, uint64_t to) const;
+  // REFpb commands to the bank that started in [from, to).
+  int refpb_started(int bank, uint64_t from, uint64_t to) const {
+    int count = 0;
+    for (int64_t start : refpb_starts_[size_t(bank)]) count += start >= int64_t(from) && start < int64_t(to);
+    return count;
+  }
   // Cycle of the last RD to the location, -1 if none.
   int64_t last_read(int bank, int row, int col) const {
     auto it = last_read_at_.find(key(bank, row, col));

@@ -237,6 +237,8 @@ struct SpreadRun {
   double share_half_refreshing = 0;  // PC-cycles with 8 or more banks inside tRFCpb
   uint64_t longest_refresh_wait = 0;
   LatencyStats refresh_wait;
+  uint64_t refreshed_while_waiting = 0;  // reads whose bank got a REFpb 20 or more cycles after their AR
+  uint64_t reads = 0;
   double r_rate = 0;
 };
 
@@ -271,6 +273,8 @@ SpreadRun spread_run(const std::string& name, uint64_t seed, bool refresh_on, do
       if (read_at < int64_t(burst.handshake_cycle) || read_at > int64_t(cycle)) return;
       const uint64_t wait = pc.refresh_overlap(loc.bank, burst.handshake_cycle, uint64_t(read_at));
       out.refresh_wait.add(wait);
+      out.reads++;
+      if (pc.refpb_started(loc.bank, burst.handshake_cycle + 20, uint64_t(read_at))) out.refreshed_while_waiting++;
       out.longest_refresh_wait = std::max(out.longest_refresh_wait, wait);
     };
   }
@@ -340,13 +344,15 @@ void spread_pair(TopBench& tb, double load, std::vector<std::string>& notes) {
   SpreadRun off = spread_run("refresh_spread", tb.seed, false, load, problems);
   for (const auto& p : problems) tb.fail(p);
 
-  char text[400];
+  char text[600];
   std::snprintf(text, sizeof text,
                 "hot refresh at %.2f reads and %.2f writes per port per cycle: most banks inside tRFCpb at once %d of 16 "
                 "(mean over PCs of the per-PC peak %.1f), %.1f%% of PC-cycles with 8 or more refreshing, longest read "
-                "wait on a refreshing bank %llu cycles (p99 %llu)",
+                "wait on a refreshing bank %llu cycles (p99 %llu), %llu of %llu reads saw their bank get a REFpb 20 or "
+                "more cycles after their AR",
                 load, load / 2, hot.max_refreshing, hot.mean_max_refreshing, 100.0 * hot.share_half_refreshing,
-                (unsigned long long)hot.longest_refresh_wait, (unsigned long long)hot.refresh_wait.percentile(99));
+                (unsigned long long)hot.longest_refresh_wait, (unsigned long long)hot.refresh_wait.percentile(99),
+                (unsigned long long)hot.refreshed_while_waiting, (unsigned long long)hot.reads);
   std::printf("  %s\n", text);
   notes.push_back(text);
 
