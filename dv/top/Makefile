@@ -1,7 +1,9 @@
-BUILD    ?= large
-JOBS     ?= 4
-LONG     ?= 0
+BUILD     ?= large
+JOBS      ?= $(shell nproc)
+LONG      ?= 0
+COVERAGE  ?= 0
 VERILATOR ?= verilator
+CCACHE    ?= $(shell command -v ccache)
 
 ROOT     := $(abspath ../..)
 OUT      := $(ROOT)/build/top/$(BUILD)
@@ -9,33 +11,71 @@ FLIST    ?= $(ROOT)/rtl/hbc_$(BUILD).f
 CHKLIST  := $(wildcard $(ROOT)/rtl/hbc_chk.f)
 BINARY   := $(OUT)/hbc_top_tb
 SELFTEST := $(ROOT)/build/top/tlm_selftest
+WAIVERS  := $(ROOT)/rtl/hbc_lint.vlt
 
 COMMON   := $(ROOT)/dv/common
 SOURCES  := $(ROOT)/dv/top/bench.cpp $(ROOT)/dv/top/tests.cpp $(COMMON)/tlm.cpp $(COMMON)/axi_burst.cpp \
-            $(COMMON)/axi_agent.cpp $(COMMON)/hbm_model.cpp
+            $(COMMON)/axi_agent.cpp $(COMMON)/hbm_model.cpp $(COMMON)/coverage_dump.cpp
 HEADERS  := $(wildcard $(ROOT)/dv/top/*.h $(COMMON)/*.h)
-RTL      := $(shell sed 's|^|$(ROOT)/|' $(FLIST) $(CHKLIST) 2>/dev/null | grep '\.sv$$')
+RTL      := $(shell sed 's|^|$(ROOT)/|' $(FLIST) 2>/dev/null | grep '\.sv$$')
+CHECKERS := $(shell sed 's|^|$(ROOT)/|' $(CHKLIST) 2>/dev/null | grep '\.sv$$')
 
 ifeq ($(BUILD),small)
 BUILD_DEFINE := -DHBC_BUILD_SMALL
 endif
 
-VFLAGS := --cc --exe -Wall -Wno-fatal --assert --x-assign unique --x-initial unique \
-          --top-module hbc_top --output-split 20000 -Mdir $(OUT) -o hbc_top_tb \
-          -CFLAGS "-std=c++17 -O2 $(BUILD_DEFINE) -I$(COMMON) -I$(ROOT)/dv/top"
-CXXOPT := OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2
+# HIERARCHICAL BLOCKS
+# The schedulers and data lanes are verilated and compiled once each as libraries, and the top
+# links one copy per instance. Verilator's own --hierarchical cannot be used because the bound
+# checkers reach into these modules, so each library gets the checkers bound inside it and the
+# top gets the rest.
+BLOCKS             := hbc_pc_sched hbc_data_lane
+BLOCK_hbc_pc_sched  := %/hbc_pc_sched_chk.sv %/hbc_pc_sched_cov.sv %/hbc_pc_sched_timing_chk.sv \
+                       %/hbc_refresh_chk.sv %/hbc_refresh_cov.sv %/hbc_age_matrix_chk.sv
+BLOCK_hbc_data_lane := %/hbc_data_lane_chk.sv %/hbc_data_lane_cov.sv
+TOP_RTL       := $(filter-out $(foreach block,$(BLOCKS),%/$(block).sv),$(RTL))
+TOP_CHECKERS  := $(filter-out $(foreach block,$(BLOCKS),$(BLOCK_$(block))),$(CHECKERS))
+WRAPPERS      := $(foreach block,$(BLOCKS),$(OUT)/$(block)/$(block).sv)
+LIBRARIES     := $(foreach block,$(BLOCKS),$(OUT)/$(block)/lib$(block).a)
+
+# Generated code is compiled at -O1. At -O2 the largest file of the large build took four times as
+# long to compile.
+CXXOPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(if $(CCACHE),OBJCACHE=$(CCACHE))
+
+COVFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+VCOMMON  := -Wall -Wno-fatal --assert --x-assign unique --x-initial unique $(COVFLAGS) $(WAIVERS)
+VFLAGS   := --cc --exe $(VCOMMON) --top-module hbc_top --output-split 20000 -Mdir $(OUT) -o hbc_top_tb \
+            -DHBC_COV_TOP=hbc_top -CFLAGS "-std=c++17 $(BUILD_DEFINE) -I$(COMMON) -I$(ROOT)/dv/top"
 
 .PHONY: build selftest run list clean
 
 build: $(BINARY)
 
-# Verilation depends on the RTL only, so a change to the harness recompiles just the harness.
-$(OUT)/Vhbc_top.mk: $(RTL) $(FLIST) $(CHKLIST)
-	@mkdir -p $(OUT)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -f $(FLIST) $(if $(CHKLIST),-f $(CHKLIST)) $(SOURCES) >$(OUT)/verilate.log 2>&1 \
-	  || (tail -n 40 $(OUT)/verilate.log; exit 1)
+# A change to the build options starts from an empty folder, because the objects of the harness
+# do not depend on the options.
+$(OUT)/options: FORCE
+	@echo '$(VCOMMON) $(BLOCKS)' | cmp -s - $@ || (rm -rf $(OUT) && mkdir -p $(OUT) && echo '$(VCOMMON) $(BLOCKS)' >$@)
 
-$(BINARY): $(OUT)/Vhbc_top.mk $(SOURCES) $(HEADERS)
+define block_rules
+$(OUT)/$(1)/$(1).sv: $(RTL) $(CHECKERS) $(FLIST) $(CHKLIST) $(OUT)/options
+	@rm -rf $(OUT)/$(1) && mkdir -p $(OUT)/$(1)
+	$(VERILATOR) --cc $(VCOMMON) --top-module $(1) --lib-create $(1) --prefix V$(1) -Mdir $(OUT)/$(1) \
+	  $(RTL) $$(filter $(BLOCK_$(1)),$(CHECKERS)) >$(OUT)/$(1)/verilate.log 2>&1 \
+	  || (tail -n 40 $(OUT)/$(1)/verilate.log; exit 1)
+
+$(OUT)/$(1)/lib$(1).a: $(OUT)/$(1)/$(1).sv
+	$(MAKE) -s -C $(OUT)/$(1) -f V$(1).mk -j $(JOBS) $(CXXOPT) lib$(1).a >$(OUT)/$(1)/compile.log 2>&1 \
+	  || (tail -n 40 $(OUT)/$(1)/compile.log; exit 1)
+endef
+$(foreach block,$(BLOCKS),$(eval $(call block_rules,$(block))))
+
+# Verilation depends on the RTL only, so a change to the harness recompiles just the harness.
+$(OUT)/Vhbc_top.mk: $(RTL) $(CHECKERS) $(FLIST) $(CHKLIST) $(WRAPPERS) $(COMMON)/hbc_cov_dump.sv $(OUT)/options
+	@mkdir -p $(OUT)
+	$(VERILATOR) $(VFLAGS) $(TOP_RTL) $(WRAPPERS) $(TOP_CHECKERS) $(COMMON)/hbc_cov_dump.sv $(SOURCES) \
+	  $(LIBRARIES) >$(OUT)/verilate.log 2>&1 || (tail -n 40 $(OUT)/verilate.log; exit 1)
+
+$(BINARY): $(OUT)/Vhbc_top.mk $(LIBRARIES) $(SOURCES) $(HEADERS)
 	$(MAKE) -s -C $(OUT) -f Vhbc_top.mk -j $(JOBS) $(CXXOPT) hbc_top_tb >$(OUT)/compile.log 2>&1 \
 	  || (tail -n 40 $(OUT)/compile.log; exit 1)
 
@@ -54,3 +94,5 @@ list: $(BINARY)
 
 clean:
 	rm -rf $(OUT) $(SELFTEST)
+
+FORCE:
