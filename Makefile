@@ -3,10 +3,11 @@ BUILD_DIR   := build
 VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
-JOBS        ?= 4
+JOBS        ?= $(shell nproc)
+COVERAGE    ?= 1
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang test elab synth-pc synth model clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab synth-pc synth model clean
 
 all: lint test elab
 
@@ -26,8 +27,13 @@ lint-slang:
 	done
 
 # TESTS
+# The test builds carry coverage by default, so make coverage only reads what make test wrote.
 test:
-	bash dv/run_all.sh
+	JOBS=$(JOBS) COVERAGE=$(COVERAGE) bash dv/run_all.sh
+
+# COVERAGE
+coverage:
+	bash dv/coverage_report.sh
 
 # ELABORATION CHECKS
 elab:

@@ -7,6 +7,12 @@ log_dir=build/test_logs
 mkdir -p "$log_dir"
 known_file=dv/known_failures.txt
 
+# Every bench takes these from the environment. With COVERAGE=1 each test process writes its
+# coverage counts into the bench's own folder for make coverage.
+export JOBS=${JOBS:-$(nproc)}
+export COVERAGE=${COVERAGE:-0}
+coverage_dir=$PWD/build/coverage/data
+
 # BENCHES
 # Each entry is a name and the command that runs it from the repository root.
 benches=(
@@ -39,6 +45,14 @@ for entry in "${benches[@]}"; do
   command="${entry#*:}"
   log="$log_dir/$name.log"
   echo "=== $name: $command"
+  rm -rf "${coverage_dir:?}/$name"
+  if [ "$COVERAGE" = "1" ]; then
+    mkdir -p "$coverage_dir/$name"
+    export HBC_COVERAGE_DIR=$coverage_dir/$name
+  else
+    unset HBC_COVERAGE_DIR
+  fi
+  start=$SECONDS
   bash -c "$command" >"$log" 2>&1
   rc=$?
 
@@ -64,7 +78,7 @@ for entry in "${benches[@]}"; do
     bench_fail=$((bench_fail + 1))
   fi
 
-  echo "  $bench_pass passed, $bench_fail failed"
+  echo "  $bench_pass passed, $bench_fail failed, $((SECONDS - start)) s"
   passed=$((passed + bench_pass))
   failed=$((failed + bench_fail))
 done

@@ -8,4 +8,5 @@ module hbc_cov_dump;
 endmodule
 
 // The benches own their main loops, so the dump rides on the final() call that each already makes.
+// A Verilator library gets its own dump, bound to its top module.
 bind `HBC_COV_TOP hbc_cov_dump u_cov_dump ();

@@ -1,25 +1,33 @@
 ROOT      ?= $(abspath ../..)
 OUT       ?= $(ROOT)/build/mig
 VERILATOR ?= verilator
-JOBS      ?= 2
+JOBS      ?= $(shell nproc)
+COVERAGE  ?= 0
+CCACHE    ?= $(shell command -v ccache)
 SEED      ?= 1
 
 WAIVERS := $(wildcard $(ROOT)/rtl/hbc_lint.vlt)
 RTL     := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/prim/hbc_ram_1r1w.sv $(ROOT)/rtl/hbc_migrate.sv \
-           $(ROOT)/rtl/chk/hbc_migrate_chk.sv
-TB_CPP  := $(ROOT)/dv/mig/mig_tb.cpp
+           $(ROOT)/rtl/chk/hbc_migrate_chk.sv $(ROOT)/rtl/chk/hbc_migrate_cov.sv $(ROOT)/dv/common/hbc_cov_dump.sv
+TB_CPP  := $(ROOT)/dv/mig/mig_tb.cpp $(ROOT)/dv/common/coverage_dump.cpp
 
 VFLAGS := --cc --exe --build -j $(JOBS) -Wall -Wno-fatal --assert \
-          --x-assign unique --x-initial unique --top-module hbc_migrate
+          --x-assign unique --x-initial unique --top-module hbc_migrate -DHBC_COV_TOP=hbc_migrate \
+          $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
 
-.PHONY: all run run-large run-small clean
+.PHONY: all run run-large run-small clean FORCE
 
 all: $(OUT)/large/Vhbc_migrate $(OUT)/small/Vhbc_migrate
 
 $(OUT)/large/Vhbc_migrate: CFG_FLAG :=
 $(OUT)/small/Vhbc_migrate: CFG_FLAG := -DHBC_SMALL
 
-$(OUT)/%/Vhbc_migrate: $(RTL) $(TB_CPP) $(ROOT)/rtl/cfg_%/hbc_cfg_pkg.sv
+# A change to the build options builds again.
+$(OUT)/options: FORCE
+	@mkdir -p $(OUT)
+	@echo 'coverage $(COVERAGE)' | cmp -s - $@ || echo 'coverage $(COVERAGE)' >$@
+
+$(OUT)/%/Vhbc_migrate: $(RTL) $(TB_CPP) $(ROOT)/rtl/cfg_%/hbc_cfg_pkg.sv $(OUT)/options
 	rm -rf $(OUT)/$* && mkdir -p $(OUT)/$*
 	$(VERILATOR) $(VFLAGS) --Mdir $(OUT)/$* -o Vhbc_migrate -CFLAGS "-O1 -std=c++17 $(CFG_FLAG)" \
 	  $(WAIVERS) $(ROOT)/rtl/cfg_$*/hbc_cfg_pkg.sv $(RTL) $(TB_CPP) \
@@ -43,3 +51,5 @@ run: all
 
 clean:
 	rm -rf $(OUT)/large $(OUT)/small
+
+FORCE:

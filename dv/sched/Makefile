@@ -1,33 +1,44 @@
 ROOT      ?= $(abspath ../..)
 OUT       ?= $(ROOT)/build/sched
 VERILATOR ?= verilator
-JOBS      ?= 2
+JOBS      ?= $(shell nproc)
+COVERAGE  ?= 0
 CXX       ?= g++
+CCACHE    ?= $(shell command -v ccache)
 
 # The scheduler and whatever it instantiates are found by module name under rtl/.
 SCHED_DIR ?= $(ROOT)/rtl
 CHECKERS  ?= $(wildcard $(ROOT)/rtl/chk/hbc_pc_sched*_chk.sv $(ROOT)/rtl/chk/hbc_refresh_chk.sv \
-               $(ROOT)/rtl/chk/hbc_age_matrix_chk.sv $(ROOT)/rtl/chk/hbc_fifo_chk.sv $(ROOT)/rtl/chk/hbc_rr_arb_chk.sv)
+               $(ROOT)/rtl/chk/hbc_age_matrix_chk.sv $(ROOT)/rtl/chk/hbc_fifo_chk.sv $(ROOT)/rtl/chk/hbc_rr_arb_chk.sv \
+               $(ROOT)/rtl/chk/hbc_pc_sched_cov.sv $(ROOT)/rtl/chk/hbc_refresh_cov.sv)
 WAIVERS   := $(wildcard $(ROOT)/rtl/hbc_lint.vlt)
 
 PRIMS   := $(wildcard $(ROOT)/rtl/prim/*.sv)
 TB_SV   := $(ROOT)/dv/sched/hbc_pc_sched_tb.sv
-TB_CPP  := $(ROOT)/dv/sched/sched_tb.cpp $(ROOT)/dv/common/hbm_model.cpp
+TB_CPP  := $(ROOT)/dv/sched/sched_tb.cpp $(ROOT)/dv/common/hbm_model.cpp $(ROOT)/dv/common/coverage_dump.cpp
+DUMP    := $(ROOT)/dv/common/hbc_cov_dump.sv
 HEADERS := $(ROOT)/dv/common/hbm_model.h
 
 VFLAGS := --cc --exe --build -j $(JOBS) -Wall -Wno-fatal --assert \
-          --x-assign unique --x-initial unique \
+          --x-assign unique --x-initial unique $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) \
+          $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE)) -DHBC_COV_TOP=hbc_pc_sched_tb \
           --top-module hbc_pc_sched_tb -y $(SCHED_DIR) -y $(ROOT)/rtl/prim \
           -CFLAGS "-O1 -std=c++17 -I$(ROOT)/dv/common"
 
-.PHONY: all test test-large test-small selftest soak clean
+.PHONY: all test test-large test-small selftest soak clean FORCE
 
 all: $(OUT)/large/Vhbc_pc_sched_tb $(OUT)/small/Vhbc_pc_sched_tb $(OUT)/hbm_model_selftest
 
-$(OUT)/%/Vhbc_pc_sched_tb: $(TB_SV) $(TB_CPP) $(HEADERS) $(PRIMS) $(CHECKERS) $(wildcard $(SCHED_DIR)/*.sv)
+# A change to the build options builds again.
+$(OUT)/options: FORCE
+	@mkdir -p $(OUT)
+	@echo 'coverage $(COVERAGE)' | cmp -s - $@ || echo 'coverage $(COVERAGE)' >$@
+
+$(OUT)/%/Vhbc_pc_sched_tb: $(TB_SV) $(TB_CPP) $(DUMP) $(HEADERS) $(PRIMS) $(CHECKERS) $(wildcard $(SCHED_DIR)/*.sv) \
+                           $(OUT)/options
 	rm -rf $(OUT)/$* && mkdir -p $(OUT)/$*
 	$(VERILATOR) $(VFLAGS) --Mdir $(OUT)/$* -o Vhbc_pc_sched_tb $(WAIVERS) \
-	  $(ROOT)/rtl/cfg_$*/hbc_cfg_pkg.sv $(ROOT)/rtl/hbc_pkg.sv $(PRIMS) $(CHECKERS) $(TB_SV) $(TB_CPP) \
+	  $(ROOT)/rtl/cfg_$*/hbc_cfg_pkg.sv $(ROOT)/rtl/hbc_pkg.sv $(PRIMS) $(CHECKERS) $(TB_SV) $(DUMP) $(TB_CPP) \
 	  > $(OUT)/$*/build.log 2>&1 || (tail -40 $(OUT)/$*/build.log; exit 1)
 
 $(OUT)/hbm_model_selftest: $(ROOT)/dv/common/hbm_model_selftest.cpp $(ROOT)/dv/common/hbm_model.cpp $(HEADERS)
@@ -66,3 +77,5 @@ soak: $(OUT)/large/Vhbc_pc_sched_tb $(OUT)/small/Vhbc_pc_sched_tb
 
 clean:
 	rm -rf $(OUT)/large $(OUT)/small $(OUT)/hbm_model_selftest
+
+FORCE:

@@ -57,10 +57,11 @@ $(OUT)/options: FORCE
 	@echo '$(VCOMMON) $(BLOCKS)' | cmp -s - $@ || (rm -rf $(OUT) && mkdir -p $(OUT) && echo '$(VCOMMON) $(BLOCKS)' >$@)
 
 define block_rules
-$(OUT)/$(1)/$(1).sv: $(RTL) $(CHECKERS) $(FLIST) $(CHKLIST) $(OUT)/options
+$(OUT)/$(1)/$(1).sv: $(RTL) $(CHECKERS) $(FLIST) $(CHKLIST) $(COMMON)/hbc_cov_dump.sv $(OUT)/options
 	@rm -rf $(OUT)/$(1) && mkdir -p $(OUT)/$(1)
 	$(VERILATOR) --cc $(VCOMMON) --top-module $(1) --lib-create $(1) --prefix V$(1) -Mdir $(OUT)/$(1) \
-	  $(RTL) $$(filter $(BLOCK_$(1)),$(CHECKERS)) >$(OUT)/$(1)/verilate.log 2>&1 \
+	  -DHBC_COV_TOP=$(1) $(RTL) $$(filter $(BLOCK_$(1)),$(CHECKERS)) $(COMMON)/hbc_cov_dump.sv \
+	  >$(OUT)/$(1)/verilate.log 2>&1 \
 	  || (tail -n 40 $(OUT)/$(1)/verilate.log; exit 1)
 
 $(OUT)/$(1)/lib$(1).a: $(OUT)/$(1)/$(1).sv
