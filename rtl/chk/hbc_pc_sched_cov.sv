@@ -1,0 +1,126 @@
+// Cover points of the pseudo-channel scheduler.
+module hbc_pc_sched_cov
+  import hbc_pkg::*;
+#(
+    localparam int unsigned DEPTH   = QUEUE_DEPTH,
+    localparam int unsigned OWED_W  = 5,
+    localparam int unsigned CMP_W   = OWED_W + 1,
+    localparam int unsigned WATER_W = 6
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input hbc_sched_cfg_t                cfg_sched,
+    input logic                          pool_near_full,
+    input logic                          wr_cand,
+    input hbc_row_cmd_t                  row_cmd,
+    input hbc_col_cmd_t                  col_cmd,
+    input logic                          evt_refab,
+    input logic          [    DEPTH-1:0] entry_valid_q,
+    input logic                          mode_write_q,
+    input logic                          s1_aged_q,
+    input logic                          s1_rd_live_q,
+    input logic                          s1_wr_live_q,
+    input logic                          oldest_issued,
+    input logic                          aged_write,
+    input logic                          aged_read,
+    input logic          [  WATER_W-1:0] write_level,
+    input logic                          write_stalled,
+    input logic                          to_write,
+    input logic                          to_read,
+    input logic          [   OWED_W-1:0] owed_base_q,
+    input logic          [   OWED_W-1:0] paid_q       [NUM_BANKS]
+);
+
+  // ROW COMMANDS
+  cov_row_act :
+  cover property (@(posedge clk) row_cmd.valid && (row_cmd.op == ROW_ACT));
+  cov_row_pre :
+  cover property (@(posedge clk) row_cmd.valid && (row_cmd.op == ROW_PRE));
+  cov_row_prea :
+  cover property (@(posedge clk) row_cmd.valid && (row_cmd.op == ROW_PREA));
+  cov_row_refpb :
+  cover property (@(posedge clk) row_cmd.valid && (row_cmd.op == ROW_REFPB));
+  cov_row_refab :
+  cover property (@(posedge clk) row_cmd.valid && (row_cmd.op == ROW_REFAB));
+
+  // Every REFab is forced, so this one asks for requests left waiting behind it.
+  cov_refab_forced_queued :
+  cover property (@(posedge clk) evt_refab && (entry_valid_q != '0));
+
+  // QUEUE AND POOL
+  cov_queue_full :
+  cover property (@(posedge clk) entry_valid_q == '1);
+  cov_write_pool_near_full :
+  cover property (@(posedge clk) pool_near_full && wr_cand);
+
+  // MODE SWITCHES
+  logic   to_write_plain;
+  logic   to_read_plain;
+  logic   level_high;
+  logic   level_low;
+
+  assign to_write_plain = !mode_write_q && to_write && !aged_write;
+  assign to_read_plain  = mode_write_q && to_read && !aged_read;
+  assign level_high     = (write_level >= WATER_W'(cfg_sched.write_high));
+  assign level_low      = (write_level <= WATER_W'(cfg_sched.write_low));
+
+  cov_to_write_high :
+  cover property (@(posedge clk) to_write_plain && level_high);
+  cov_to_write_pool :
+  cover property (@(posedge clk) to_write_plain && !level_high && pool_near_full);
+  cov_to_write_no_read :
+  cover property (@(posedge clk) to_write_plain && !level_high && !pool_near_full && !s1_rd_live_q);
+  cov_to_write_aged :
+  cover property (@(posedge clk) !mode_write_q && aged_write);
+  cov_to_read_empty :
+  cover property (@(posedge clk) to_read_plain && (write_level == '0));
+  cov_to_read_stalled :
+  cover property (@(posedge clk) to_read_plain && (write_level != '0) && write_stalled);
+  cov_to_read_low :
+  cover property (@(posedge clk) to_read_plain && (write_level != '0) && !write_stalled
+                                 && !pool_near_full && level_low);
+  cov_to_read_no_write :
+  cover property (@(posedge clk) to_read_plain && !write_stalled && !pool_near_full && !level_low
+                                 && !s1_wr_live_q && s1_rd_live_q);
+  cov_to_read_aged :
+  cover property (@(posedge clk) mode_write_q && aged_read);
+
+  // AGE CAP
+  cov_age_cap :
+  cover property (@(posedge clk) s1_aged_q && oldest_issued);
+
+  // ROW HITS AGAINST A DUE REFRESH
+  logic signed [CMP_W-1:0] col_owed;
+  logic        [BANK_W-1:0] streak_bank_q;
+  logic        [       2:0] streak_q;
+  logic                     col_due;
+
+  assign col_owed = CMP_W'($signed(owed_base_q - paid_q[col_cmd.bank]));
+  assign col_due  = col_cmd.valid && (col_owed > CMP_W'(signed'(0)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streak_bank_q <= '0;
+      streak_q      <= '0;
+    end else if (col_cmd.valid) begin
+      streak_bank_q <= col_cmd.bank;
+      if (!col_due) begin
+        streak_q <= '0;
+      end else if (col_cmd.bank != streak_bank_q) begin
+        streak_q <= 3'd1;
+      end else if (streak_q != '1) begin
+        streak_q <= streak_q + 3'd1;
+      end
+    end
+  end
+
+  cov_hit_stream_refresh_due :
+  cover property (@(posedge clk) col_due && (col_cmd.bank == streak_bank_q) && (streak_q >= 3'd3));
+
+endmodule
+
+bind hbc_pc_sched hbc_pc_sched_cov cov (
+    .*,
+    .owed_base_q(u_refresh.owed_base_q),
+    .paid_q     (u_refresh.paid_q)
+);
