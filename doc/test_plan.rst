@@ -1,0 +1,210 @@
+Test plan
+=========
+
+The block is tested by C++ Verilator benches with the bound checkers compiled in. Every bench is
+self-checking and prints one PASS or FAIL line per test. Expected values come from the
+transaction-level model and the HBM command model, which were written from the specification.
+
+Benches
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - bench
+     - design under test
+     - builds
+     - test list
+   * - ``dv/sched``
+     - one PC scheduler with its refresh slice, HBM command model self-test
+     - large, small
+     - named tests in ``sched_tb.cpp``
+   * - ``dv/regs``
+     - register block
+     - large, small
+     - named tests in ``hbc_regs_test.cpp``
+   * - ``dv/mig``
+     - migration engine
+     - large, small
+     - named tests in ``mig_tb.cpp``
+   * - ``dv/top``
+     - whole block, transaction-level model self-test
+     - large, small
+     - ``dv/tests/cases/top_tests.txt``
+   * - ``dv/top_mig``
+     - whole block, migration and thermal tests
+     - large, small
+     - ``dv/tests/cases/top_mig_tests.txt``
+
+``make test`` runs every bench and ends with ``N passed, N failed``. The perf tests (perf_full and
+perf_half) also print the bandwidth and latency figures of the requirements as MET or MISSED.
+
+Model build
+-----------
+
+In the top-level benches the PC scheduler and the data lane are verilated on their own as Verilator
+libraries (``--lib-create``), and the top links one copy of each per instance. Each library is
+given the checkers bound inside it, and the top gets the others. We could not use
+``--hierarchical``, because the top-level pass then fails on the checkers that connect to signals
+inside the scheduler and the lane. The generated C++ is compiled at ``-O1``, and ccache is used
+when it is installed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - large build, top-level model
+     - before
+     - after
+   * - verilation
+     - 178 s
+     - 24 s (top and both libraries)
+   * - generated C++
+     - 285 files, 259 MB
+     - 40 + 16 + 12 files, 42 MB
+   * - compile
+     - about 15 minutes with four jobs
+     - 299 s of CPU, 342 s with three jobs
+
+These figures were measured with ``make -C dv/top build BUILD=large`` on a machine shared with other
+jobs. The figure of 15 minutes before the change is from an earlier run on the same machine.
+
+Coverage
+--------
+
+``make test`` builds every model with ``--coverage-line --coverage-user`` (``COVERAGE=1``, the
+default). Each test process writes its counts into ``build/coverage/data/<bench>`` when the bench
+calls ``final()``. ``make coverage`` then merges them without building anything.
+
+* Points are merged by source location. The instance path and the parameter suffix of the module
+  name are dropped first, so a line counts as covered when any instance in any bench ran it.
+* Line and branch figures count the points of ``rtl/`` without ``rtl/chk/``, in the two kinds that
+  ``verilator_coverage`` reports. It counts a statement block as a line point, and each arm of an
+  ``if`` or a ``case`` as a branch point.
+* The target is 90% of the line points and 90% of the branch points, in total. The figures of each
+  design unit (one file each) are printed beside the total.
+* Every exclusion is a line of ``dv/coverage_waivers.txt``, with the file, the line and the reason.
+* Every cover point listed below must be hit at least once.
+
+``make coverage`` fails if there is no data, if the report cannot be read, if a figure is below
+90%, if a waiver matches no point, or if a cover point below is missing from the data or was never
+hit.
+
+With coverage on, a top-level test of the small build ran about 1.6 times as long as without
+(random_traffic, seed 11: 5.7 s against 3.6 s of CPU). We keep it on in ``make test`` because a
+second set of builds only for coverage would cost more than that.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in the ``*_cov.sv`` checkers of ``rtl/chk``,
+bound like the assertion checkers. ``make coverage`` prints each with its hit count, summed over
+instances and benches. Points marked internal read signals inside the unit, and will move with
+the unit when its internals change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - checker
+     - what is hit
+     - signals
+   * - ``cov_same_cycle_rw_hold``
+     - hbc_top_cov
+     - a read pipeline and a write pipeline both held on the moving lines in one cycle
+     - internal (map hold)
+   * - ``cov_hot_at_postpone_limit``
+     - hbc_refresh_cov
+     - a tick that comes less than three quarters of the last tick interval after it, while every
+       bank has been at its postponement limit since that tick
+     - internal (credit counters)
+   * - ``cov_hit_stream_refresh_due``
+     - hbc_pc_sched_cov
+     - a fourth column command in a row to one bank while that bank owes a refresh
+     - ports and credit counters
+   * - ``cov_swap_region_full``
+     - hbc_migrate_cov
+     - a table swap while the old and new tables leave at most one slot of the region budget free
+     - internal (slot maps)
+   * - ``cov_reset_during_migration``
+     - hbc_migrate_cov
+     - reset asserted in the cycle after the engine was busy
+     - ports
+   * - ``cov_row_act``, ``cov_row_pre``, ``cov_row_prea``, ``cov_row_refpb``, ``cov_row_refab``
+     - hbc_pc_sched_cov
+     - each row command kind on ``row_cmd``
+     - ports
+   * - ``cov_refab_forced_queued``
+     - hbc_pc_sched_cov
+     - a REFab (always forced) with requests waiting in the queue
+     - ``evt_refab`` and queue valid bits
+   * - ``cov_refpb_pullin``
+     - hbc_refresh_cov
+     - a REFpb to a bank that owes nothing
+     - internal
+   * - ``cov_refpb_postponed_busy``
+     - hbc_refresh_cov
+     - the scan passes a bank that owes a refresh because a request to it is queued
+     - internal
+   * - ``cov_refpb_postpone_limit_busy``
+     - hbc_refresh_cov
+     - the same, with the bank at its postponement limit
+     - internal
+   * - ``cov_queue_full``
+     - hbc_pc_sched_cov
+     - every queue entry valid
+     - internal
+   * - ``cov_write_pool_near_full``
+     - hbc_pc_sched_cov
+     - ``pool_near_full`` while the PC offers a write
+     - ports
+   * - ``cov_write_pool_full``, ``cov_write_pool_near_full_alloc``
+     - hbc_data_lane_cov
+     - every write pool entry in use, and an allocation while the pool is nearly full
+     - internal
+   * - ``cov_to_write_high``, ``cov_to_write_pool``, ``cov_to_write_no_read``, ``cov_to_write_aged``
+     - hbc_pc_sched_cov
+     - read to write mode because of the high watermark, the nearly full pool, no live read, or an
+       aged write
+     - internal
+   * - ``cov_to_read_empty``, ``cov_to_read_stalled``, ``cov_to_read_low``,
+       ``cov_to_read_no_write``, ``cov_to_read_aged``
+     - hbc_pc_sched_cov
+     - write to read mode because no write is queued, writes stalled for 15 cycles, the low
+       watermark, no live write, or an aged read
+     - internal
+   * - ``cov_age_cap``
+     - hbc_pc_sched_cov
+     - the oldest entry issues while the age cap holds the selection
+     - internal
+   * - ``cov_ar_fixed_narrow``, ``cov_ar_fixed_unaligned``, ``cov_ar_incr_narrow``,
+       ``cov_ar_incr_unaligned``, ``cov_ar_wrap_narrow``, ``cov_ar_wrap_unaligned``
+     - hbc_ingress_cov
+     - an AR handshake of each burst type with a size under 64 bytes, and with an address off the
+       64-byte line
+     - ports
+   * - ``cov_aw_fixed_narrow``, ``cov_aw_fixed_unaligned``, ``cov_aw_incr_narrow``,
+       ``cov_aw_incr_unaligned``, ``cov_aw_wrap_narrow``, ``cov_aw_wrap_unaligned``
+     - hbc_ingress_cov
+     - the same on AW
+     - ports
+   * - ``cov_err_protocol_rd``, ``cov_err_protocol_wr``, ``cov_err_isolation_rd``,
+       ``cov_err_isolation_wr``, ``cov_err_region_rd``, ``cov_err_region_wr``
+     - hbc_ingress_cov
+     - an error report of each kind, for a read and for a write
+     - ports
+   * - ``cov_r_slverr``, ``cov_r_decerr``, ``cov_b_slverr``, ``cov_b_decerr``
+     - hbc_ingress_cov
+     - each error response on R and on B
+     - ports
+   * - ``cov_hold_stalls_read``, ``cov_hold_stalls_write``
+     - hbc_addr_map_cov
+     - a host request held at stage 3 of the map by the migration hold
+     - internal
+   * - ``cov_epoch_fence_wait``
+     - hbc_migrate_cov
+     - the epoch fence waiting on a request of the old epoch
+     - internal
+   * - ``cov_migration_refused``
+     - hbc_migrate_cov
+     - a migration start refused by the table check
+     - ports
