@@ -64,8 +64,10 @@ $(OUT)/$(1)/$(1).sv: $(RTL) $(CHECKERS) $(FLIST) $(CHKLIST) $(COMMON)/hbc_cov_du
 	  >$(OUT)/$(1)/verilate.log 2>&1 \
 	  || (tail -n 40 $(OUT)/$(1)/verilate.log; exit 1)
 
+# The libraries leave out the Verilator runtime, which the top compiles and links once.
 $(OUT)/$(1)/lib$(1).a: $(OUT)/$(1)/$(1).sv
-	$(MAKE) -s -C $(OUT)/$(1) -f V$(1).mk -j $(JOBS) $(CXXOPT) lib$(1).a >$(OUT)/$(1)/compile.log 2>&1 \
+	$(MAKE) -s -C $(OUT)/$(1) -f V$(1).mk -j $(JOBS) $(CXXOPT) VK_GLOBAL_OBJS= lib$(1).a \
+	  >$(OUT)/$(1)/compile.log 2>&1 \
 	  || (tail -n 40 $(OUT)/$(1)/compile.log; exit 1)
 endef
 $(foreach block,$(BLOCKS),$(eval $(call block_rules,$(block))))

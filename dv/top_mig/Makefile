@@ -53,7 +53,7 @@ $(OUT)/tb/%.o: $(COMMON)/%.cpp $(HEADERS) $(MODEL)
 
 # The runtime objects are those the top-level bench compiled, found when the link runs.
 $(BINARY): $(OBJECTS) $(MODEL)
-	$(CXX) -o $@ $(OBJECTS) $(MODEL) $(BLOCKS) $(wildcard $(MODEL_DIR)/verilated*.o) -pthread -latomic
+	$(CXX) -o $@ $(OBJECTS) $(wildcard $(MODEL_DIR)/verilated*.o) $(MODEL) $(BLOCKS) -pthread -latomic
 
 run: $(BINARY)
 	@bash $(ROOT)/dv/top_mig/run_tests.sh $(BINARY) $(BUILD) $(JOBS)
