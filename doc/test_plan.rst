@@ -57,16 +57,23 @@ when it is installed.
      - after
    * - verilation
      - 178 s
-     - 24 s (top and both libraries)
+     - 25 s (top 22 s, both libraries 3 s)
    * - generated C++
      - 285 files, 259 MB
      - 40 + 16 + 12 files, 42 MB
    * - compile
-     - about 15 minutes with four jobs
-     - 299 s of CPU, 342 s with three jobs
+     - about an hour of CPU (estimated)
+     - 299 s of CPU
+   * - build, wall time
+     - not finished after 14 minutes
+     - 295 s from a cold ccache
 
-These figures were measured with ``make -C dv/top build BUILD=large`` on a machine shared with other
-jobs. The figure of 15 minutes before the change is from an earlier run on the same machine.
+The figures were measured with ``make -C dv/top build BUILD=large`` and three jobs (``JOBS=3``) on
+a machine shared with other jobs, so the wall times are long. The new model was built with
+coverage on. The build before the change was stopped after 14 minutes, with 25 of its 285 files
+compiled. Its CPU time is estimated from one file of 1.2 MB of scheduler code, which took 20 s at
+``-O2``, against 201 MB of such code in the model. The largest file of the new model took 93 s at
+``-O2`` and 21 s at ``-O1``.
 
 Coverage
 --------
