@@ -1,28 +1,37 @@
 ROOT      ?= $(abspath ../..)
 OUT       ?= $(ROOT)/build/mig
 VERILATOR ?= verilator
-JOBS      ?= 2
+JOBS      ?= $(shell nproc)
+COVERAGE  ?= 0
+CCACHE    ?= $(shell command -v ccache)
 SEED      ?= 1
 
 WAIVERS := $(wildcard $(ROOT)/rtl/hbc_lint.vlt)
 RTL     := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/prim/hbc_ram_1r1w.sv $(ROOT)/rtl/hbc_migrate.sv \
-           $(ROOT)/rtl/chk/hbc_migrate_chk.sv
-TB_CPP  := $(ROOT)/dv/mig/mig_tb.cpp
-MAP_RTL := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/hbc_addr_map.sv $(ROOT)/rtl/chk/hbc_addr_map_chk.sv
-MAP_CPP := $(ROOT)/dv/mig/map_swap_tb.cpp
+           $(ROOT)/rtl/chk/hbc_migrate_chk.sv $(ROOT)/rtl/chk/hbc_migrate_cov.sv $(ROOT)/dv/common/hbc_cov_dump.sv
+TB_CPP  := $(ROOT)/dv/mig/mig_tb.cpp $(ROOT)/dv/common/coverage_dump.cpp
+MAP_RTL := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/hbc_addr_map.sv $(ROOT)/rtl/chk/hbc_addr_map_chk.sv \
+           $(ROOT)/dv/common/hbc_cov_dump.sv
+MAP_CPP := $(ROOT)/dv/mig/map_swap_tb.cpp $(ROOT)/dv/common/coverage_dump.cpp
 
-VFLAGS := --cc --exe --build -j $(JOBS) -Wall -Wno-fatal --assert \
-          --x-assign unique --x-initial unique --top-module hbc_migrate
-MAP_FLAGS := $(subst hbc_migrate,hbc_addr_map,$(VFLAGS))
+COMMON_FLAGS := --cc --exe --build -j $(JOBS) -Wall -Wno-fatal --assert --x-assign unique --x-initial unique \
+                $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user) $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
+VFLAGS    := $(COMMON_FLAGS) --top-module hbc_migrate -DHBC_COV_TOP=hbc_migrate
+MAP_FLAGS := $(COMMON_FLAGS) --top-module hbc_addr_map -DHBC_COV_TOP=hbc_addr_map
 
-.PHONY: all run run-large run-small clean
+.PHONY: all run run-large run-small clean FORCE
 
 all: $(OUT)/large/Vhbc_migrate $(OUT)/small/Vhbc_migrate $(OUT)/map_large/Vhbc_addr_map $(OUT)/map_small/Vhbc_addr_map
 
 $(OUT)/large/Vhbc_migrate: CFG_FLAG :=
 $(OUT)/small/Vhbc_migrate: CFG_FLAG := -DHBC_SMALL
 
-$(OUT)/%/Vhbc_migrate: $(RTL) $(TB_CPP) $(ROOT)/rtl/cfg_%/hbc_cfg_pkg.sv
+# A change to the build options builds again.
+$(OUT)/options: FORCE
+	@mkdir -p $(OUT)
+	@echo 'coverage $(COVERAGE)' | cmp -s - $@ || echo 'coverage $(COVERAGE)' >$@
+
+$(OUT)/%/Vhbc_migrate: $(RTL) $(TB_CPP) $(ROOT)/rtl/cfg_%/hbc_cfg_pkg.sv $(OUT)/options
 	rm -rf $(OUT)/$* && mkdir -p $(OUT)/$*
 	$(VERILATOR) $(VFLAGS) --Mdir $(OUT)/$* -o Vhbc_migrate -CFLAGS "-O1 -std=c++17 $(CFG_FLAG)" \
 	  $(WAIVERS) $(ROOT)/rtl/cfg_$*/hbc_cfg_pkg.sv $(RTL) $(TB_CPP) \
@@ -32,7 +41,7 @@ $(OUT)/%/Vhbc_migrate: $(RTL) $(TB_CPP) $(ROOT)/rtl/cfg_%/hbc_cfg_pkg.sv
 $(OUT)/map_large/Vhbc_addr_map: CFG_FLAG :=
 $(OUT)/map_small/Vhbc_addr_map: CFG_FLAG := -DHBC_SMALL
 
-$(OUT)/map_%/Vhbc_addr_map: $(MAP_RTL) $(MAP_CPP) $(ROOT)/rtl/cfg_%/hbc_cfg_pkg.sv
+$(OUT)/map_%/Vhbc_addr_map: $(MAP_RTL) $(MAP_CPP) $(ROOT)/rtl/cfg_%/hbc_cfg_pkg.sv $(OUT)/options
 	rm -rf $(OUT)/map_$* && mkdir -p $(OUT)/map_$*
 	$(VERILATOR) $(MAP_FLAGS) --Mdir $(OUT)/map_$* -o Vhbc_addr_map -CFLAGS "-O1 -std=c++17 $(CFG_FLAG)" \
 	  $(WAIVERS) $(ROOT)/rtl/cfg_$*/hbc_cfg_pkg.sv $(MAP_RTL) $(MAP_CPP) \
@@ -60,3 +69,5 @@ run: all
 
 clean:
 	rm -rf $(OUT)/large $(OUT)/small $(OUT)/map_large $(OUT)/map_small
+
+FORCE:
