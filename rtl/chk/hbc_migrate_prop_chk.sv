@@ -1,0 +1,267 @@
+// Host writes to one watched line against the copy of that line by the migration engine.
+module hbc_migrate_prop_chk
+  import hbc_pkg::*;
+#(
+    parameter int unsigned TAG_SPACE   = 1 << TAG_W,
+    parameter bit          WATCH_FIRST = 1'b0         // watch the first line the engine copies
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      host_in_valid,
+    input logic                                      host_in_ready,
+    input hbc_line_req_t                             host_in_req,
+    input logic          [NUM_STACKS-1:0]            host_out_valid,
+    input logic          [NUM_STACKS-1:0]            host_out_ready,
+    input hbc_mem_req_t                              host_out_req,
+    input logic          [NUM_STACKS-1:0]            host_adm_valid,
+    input logic          [NUM_STACKS-1:0][TAG_W-1:0] host_adm_tag,
+    input logic                                      mig_map_valid,
+    input logic                                      mig_map_ready,
+    input hbc_line_req_t                             mig_map_req,
+    input logic          [NUM_STACKS-1:0][      1:0] mig_out_valid,
+    input logic          [NUM_STACKS-1:0][      1:0] mig_out_ready,
+    input hbc_mem_req_t                              mig_out_req,
+    input logic          [NUM_STACKS-1:0]            mig_adm_wr_valid,
+    input logic          [NUM_STACKS-1:0][TAG_W-1:0] mig_adm_wr_tag,
+    input logic          [DEV_LINE_W-1:0]            watch_line
+);
+
+  localparam int unsigned SPACE_W = $clog2(TAG_SPACE);
+  localparam int unsigned LOC_W = STACK_W + PC_W + BANK_W + ROW_W + COL_W;
+  localparam int unsigned LINES_W = 7;  // lines of one write burst in the map
+
+  typedef logic [LOC_W-1:0] loc_t;
+
+  // WATCHED LINE
+  // In simulation the first copied line is watched, from its copy read on.
+  logic [DEV_LINE_W-1:0] line;
+  logic                  line_known;
+
+  if (WATCH_FIRST) begin : g_first
+    logic                  first_q;
+    logic [DEV_LINE_W-1:0] first_line_q;
+    logic                  unused_watch;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        first_q      <= 1'b0;
+        first_line_q <= '0;
+      end else if (!first_q && mig_map_valid && !mig_map_req.is_write) begin
+        first_q      <= 1'b1;
+        first_line_q <= mig_map_req.line;
+      end
+    end
+
+    assign line = first_q ? first_line_q : mig_map_req.line;
+    assign line_known = first_q;
+    assign unused_watch = ^watch_line;
+  end else begin : g_given
+    assign line = watch_line;
+    assign line_known = 1'b1;
+  end
+
+  // LOCATIONS AT THE MAP OUTPUTS
+  logic [STACK_W-1:0] host_stack;
+  logic [STACK_W-1:0] mig_stack;
+  logic               host_out_fire;
+  logic               mig_rd_out_fire;
+  logic               mig_wr_out_fire;
+  loc_t               host_loc;
+  loc_t               mig_loc;
+
+  always_comb begin
+    host_stack      = '0;
+    mig_stack       = '0;
+    host_out_fire   = 1'b0;
+    mig_rd_out_fire = 1'b0;
+    mig_wr_out_fire = 1'b0;
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      if (host_out_valid[s] && host_out_ready[s]) begin
+        host_out_fire = 1'b1;
+        host_stack    = STACK_W'(s);
+      end
+      if (mig_out_valid[s][0] && mig_out_ready[s][0]) begin
+        mig_rd_out_fire = 1'b1;
+        mig_stack       = STACK_W'(s);
+      end
+      if (mig_out_valid[s][1] && mig_out_ready[s][1]) begin
+        mig_wr_out_fire = 1'b1;
+        mig_stack       = STACK_W'(s);
+      end
+    end
+  end
+
+  assign host_loc = {
+    host_stack, host_out_req.pc, host_out_req.bank, host_out_req.row, host_out_req.col
+  };
+  assign mig_loc = {mig_stack, mig_out_req.pc, mig_out_req.bank, mig_out_req.row, mig_out_req.col};
+
+  // HOST WRITES IN THE MAP AND THE ROUTER
+  logic [TAG_SPACE-1:0][LINES_W-1:0] in_any_q;  // host writes between map input and output
+  logic [TAG_SPACE-1:0]              in_map_q;  // the same, to the watched line
+  logic [TAG_SPACE-1:0]              in_router_q;  // left the map, not yet admitted to a PC queue
+  logic [  SPACE_W-1:0]              in_slot;
+  logic [  SPACE_W-1:0]              out_slot;
+  logic                              host_in_fire;
+  logic                              watched_in;
+  logic                              watched_out;
+  logic [TAG_SPACE-1:0]              admitted;
+
+  assign in_slot      = SPACE_W'(host_in_req.tag);
+  assign out_slot     = SPACE_W'(host_out_req.tag);
+  assign host_in_fire = host_in_valid && host_in_ready && host_in_req.is_write;
+  assign watched_in   = host_in_fire && line_known && (host_in_req.line == line);
+  assign watched_out  = host_out_fire && host_out_req.is_write && in_map_q[out_slot];
+
+  always_comb begin
+    admitted = '0;
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      if (host_adm_valid[s]) begin
+        admitted[SPACE_W'(host_adm_tag[s])] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_any_q    <= '0;
+      in_map_q    <= '0;
+      in_router_q <= '0;
+    end else begin
+      for (int t = 0; t < TAG_SPACE; t++) begin
+        if ((host_in_fire && in_slot == SPACE_W'(t))
+            != (host_out_fire && host_out_req.is_write && out_slot == SPACE_W'(t))) begin
+          in_any_q[t] <= (host_in_fire && in_slot == SPACE_W'(t)) ? in_any_q[t] + 1'b1
+                                                                : in_any_q[t] - 1'b1;
+        end
+        if (watched_in && in_slot == SPACE_W'(t)) begin
+          in_map_q[t] <= 1'b1;
+        end else if (watched_out && out_slot == SPACE_W'(t)) begin
+          in_map_q[t] <= 1'b0;
+        end
+        if (watched_out && out_slot == SPACE_W'(t)) begin
+          in_router_q[t] <= 1'b1;
+        end else if (admitted[t]) begin
+          in_router_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // COPY OF THE WATCHED LINE
+  // A later copy of the same line starts the sequence again.
+  logic             copy_rd_q;  // copy read handed to the map
+  logic             copy_wr_q;  // copy write handed to the map
+  logic             copy_done_q;  // copy write admitted
+  logic [TAG_W-1:0] copy_rd_tag_q;
+  logic [TAG_W-1:0] copy_wr_tag_q;
+  logic             old_seen_q;
+  logic             new_seen_q;
+  loc_t             new_loc_q;
+  logic             before_seen_q;
+  loc_t             before_loc_q;  // where host writes went before the copy read
+  logic             copy_rd_start;
+  logic             copy_wr_start;
+  logic             copy_rd_out;
+  logic             copy_wr_out;
+  logic             copy_admit;
+
+  assign copy_rd_start = mig_map_valid && mig_map_ready && !mig_map_req.is_write
+                      && (mig_map_req.line == line);
+  assign copy_wr_start = mig_map_valid && mig_map_ready && mig_map_req.is_write
+                      && (mig_map_req.line == line);
+  assign copy_rd_out   = copy_rd_q && !old_seen_q && mig_rd_out_fire
+                      && (mig_out_req.tag == copy_rd_tag_q);
+  assign copy_wr_out   = copy_wr_q && !new_seen_q && mig_wr_out_fire
+                      && (mig_out_req.tag == copy_wr_tag_q);
+
+  always_comb begin
+    copy_admit = 1'b0;
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      copy_admit |= new_seen_q && mig_adm_wr_valid[s] && (mig_adm_wr_tag[s] == copy_wr_tag_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_rd_q     <= 1'b0;
+      copy_wr_q     <= 1'b0;
+      copy_done_q   <= 1'b0;
+      copy_rd_tag_q <= '0;
+      copy_wr_tag_q <= '0;
+      old_seen_q    <= 1'b0;
+      new_seen_q    <= 1'b0;
+      new_loc_q     <= '0;
+      before_seen_q <= 1'b0;
+      before_loc_q  <= '0;
+    end else begin
+      if (copy_rd_start) begin
+        copy_rd_q     <= 1'b1;
+        copy_wr_q     <= 1'b0;
+        copy_done_q   <= 1'b0;
+        copy_rd_tag_q <= mig_map_req.tag;
+        old_seen_q    <= 1'b0;
+        new_seen_q    <= 1'b0;
+      end
+      if (copy_wr_start) begin
+        copy_wr_q     <= 1'b1;
+        copy_wr_tag_q <= mig_map_req.tag;
+      end
+      if (copy_rd_out) begin
+        old_seen_q <= 1'b1;
+      end
+      if (copy_wr_out) begin
+        new_seen_q <= 1'b1;
+        new_loc_q  <= mig_loc;
+      end
+      if (copy_admit) begin
+        copy_done_q <= 1'b1;
+      end
+      if (copy_done_q && copy_rd_start) begin
+        before_seen_q <= 1'b0;
+      end else if (watched_out && !copy_rd_q && !before_seen_q) begin
+        before_seen_q <= 1'b1;
+        before_loc_q  <= host_loc;
+      end
+    end
+  end
+
+  logic unused_fields;
+
+  assign unused_fields = ^{host_out_req.epoch, mig_out_req.is_write, mig_out_req.epoch};
+
+  // PROPERTIES
+  logic copy_busy;
+  logic held_ok;
+  logic new_ok;
+  logic before_ok;
+  logic fence_ok;
+  logic once_ok;
+
+  assign copy_busy = copy_rd_q && !copy_done_q;
+  assign held_ok = !(watched_out && copy_busy);
+  assign new_ok = !(watched_out && copy_done_q) || (host_loc == new_loc_q);
+  assign before_ok = !(watched_out && !copy_rd_q && before_seen_q) || (host_loc == before_loc_q);
+  assign fence_ok  = !(copy_rd_out && (in_router_q != '0 || (before_seen_q
+                   && mig_loc != before_loc_q)));
+  assign once_ok = !(host_out_fire && host_out_req.is_write && in_any_q[out_slot] == '0);
+
+  write_held_during_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) held_ok);
+  write_after_copy_to_new :
+  assert property (@(posedge clk) disable iff (!rst_n) new_ok);
+  write_before_copy_to_old :
+  assert property (@(posedge clk) disable iff (!rst_n) before_ok);
+  copy_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) fence_ok);
+  write_leaves_once :
+  assert property (@(posedge clk) disable iff (!rst_n) once_ok);
+
+
+  // REACHABILITY
+  write_after_copy_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) watched_out && copy_done_q);
+  copy_read_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) copy_rd_out && before_seen_q);
+
+endmodule
