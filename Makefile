@@ -6,7 +6,7 @@ YOSYS       ?= yosys
 JOBS        ?= 4
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang test elab synth-pc synth model clean
+.PHONY: all lint lint-verilator lint-slang test elab formal synth-pc synth model clean
 
 all: lint test elab
 
@@ -35,6 +35,10 @@ elab:
 	  echo "yosys elab: $$build"; \
 	  bash syn/elab.sh $$build $(BUILD_DIR)/elab_$$build || exit 1; \
 	done
+
+# FORMAL PROOFS
+formal:
+	bash formal/run.sh $(BUILD_DIR)/formal
 
 # SYNTHESIS
 synth-pc:

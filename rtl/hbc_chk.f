@@ -11,3 +11,8 @@ rtl/chk/hbc_rebalancer_chk.sv
 rtl/chk/hbc_refresh_chk.sv
 rtl/chk/hbc_regs_chk.sv
 rtl/chk/hbc_stack_router_chk.sv
+rtl/chk/hbc_ingress_prop_chk.sv
+rtl/chk/hbc_ingress_rd_prop_chk.sv
+rtl/chk/hbc_pc_sched_prop_chk.sv
+rtl/chk/hbc_migrate_prop_chk.sv
+rtl/chk/hbc_migrate_prop_bind.sv

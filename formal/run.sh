@@ -1,0 +1,96 @@
+#!/usr/bin/env bash
+set -uo pipefail
+out_dir=$(realpath -m "${1:-build/formal}")
+cd "$(dirname "$0")"
+
+jobs=${FORMAL_JOBS:-2}
+known_file=../dv/known_failures.txt
+export TMPDIR=/tmp
+mkdir -p "$out_dir"
+
+# TASKS
+# Each entry is a result name, the sby file and its task (or - for none).
+tasks=(
+  "formal_ingress_rd_order:ingress_rd.sby:order"
+  "formal_sched_safety:pc_sched.sby:safety"
+  "formal_ingress_rd_free:ingress_rd.sby:free"
+  "formal_ingress_rd_cover:ingress_rd.sby:cover"
+  "formal_sched_cover:pc_sched.sby:cover"
+  "formal_sched_ready:pc_sched.sby:ready"
+  "formal_ingress_isolation:ingress_iso.sby:-"
+  "formal_migrate:migrate.sby:-"
+)
+
+is_known() {
+  [ -f "$known_file" ] || return 1
+  local name
+  while read -r name _; do
+    [[ -z "$name" || "$name" == \#* ]] && continue
+    [ "$name" == "$1" ] && return 0
+  done <"$known_file"
+  return 1
+}
+
+# Depth of a bounded task, or "unbounded" for a prove task.
+proof_kind() {
+  local file=$1 task=$2 mode depth
+  mode=$(sed -n -E "s/^(${task}: )?mode +([a-z]+).*/\2/p" "$file" | tail -1)
+  depth=$(sed -n -E "s/^(${task}: )?depth +([0-9]+).*/\2/p" "$file" | tail -1)
+  if [ "$mode" == "prove" ]; then
+    echo "unbounded"
+  elif [ "$mode" == "cover" ]; then
+    echo "cover, depth ${depth:-20}"
+  else
+    echo "bounded, depth ${depth:-20}"
+  fi
+}
+
+run_task() {
+  local name=$1 file=$2 task=$3 dir="$out_dir/$1" start status
+  rm -rf "$dir"
+  start=$(date +%s)
+  if [ "$task" == "-" ]; then
+    timeout 900 sby -f "$file" -d "$dir" >"$dir.log" 2>&1
+  else
+    timeout 900 sby -f "$file" -d "$dir" "$task" >"$dir.log" 2>&1
+  fi
+  status=$(sed -n -E 's/.*DONE \(([A-Z]+).*/\1/p' "$dir.log" | tail -1)
+  echo "${status:-ERROR} $(($(date +%s) - start))" >"$dir.result"
+}
+
+# RUNS
+for entry in "${tasks[@]}"; do
+  IFS=: read -r name file task <<<"$entry"
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_task "$name" "$file" "$task" &
+done
+wait
+
+# SUMMARY
+passed=0
+failed=0
+known=0
+for entry in "${tasks[@]}"; do
+  IFS=: read -r name file task <<<"$entry"
+  read -r status seconds <"$out_dir/$name.result" || status=ERROR
+  kind=$(proof_kind "$file" "$task")
+  line="$name: $status in ${seconds:-?} s ($kind)"
+  if [ "$status" == "PASS" ]; then
+    echo "PASS $line"
+    passed=$((passed + 1))
+  elif [ "$status" == "FAIL" ] && is_known "$name"; then
+    echo "known issue: FAIL $line"
+    grep -E 'failed assertion|Assert failed' "$out_dir/$name.log" | sed 's/^/    /' | head -5
+    known=$((known + 1))
+  else
+    echo "FAIL $line"
+    grep -E 'failed assertion|Assert failed|ERROR' "$out_dir/$name.log" | sed 's/^/    /' | head -5
+    failed=$((failed + 1))
+  fi
+done
+
+echo "known issues run: $known"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
