@@ -3,9 +3,12 @@ Formal proofs
 
 ``make formal`` runs SymbiYosys on four small harnesses in ``formal/``. Each harness instantiates
 one unit, or the migration engine with two map pipelines, and ties the configuration to constants.
-The properties sit in checker modules in ``rtl/chk`` (files ending in ``_prop_chk.sv``). They are
-bound to their units and listed in ``rtl/hbc_chk.f``, so the same assertions also run in every
-Verilator bench of ``make test``.
+The properties sit in checker modules in ``rtl/chk`` (files ending in ``_prop_chk.sv``). The
+ingress, read tracker and scheduler checkers are bound to their units. The migration checker is
+instantiated by its harness and bound to the first port's write map of ``hbc_top`` by
+``hbc_migrate_prop_bind.sv``. All of them are listed in ``rtl/hbc_chk.f``, so the same assertions
+run in the top-level benches of ``make test``, and the scheduler bench picks up the scheduler
+checker as well.
 
 Method
 ------
@@ -22,10 +25,11 @@ monitor watches one of them, chosen by the solver.
 
 * In formal the choice is a wire left undriven, which SymbiYosys turns into a free input. In
   simulation a 16-bit LFSR makes the choice.
-* Environment rules that the solver must respect are assumptions under ``FORMAL``. Where a
-  simulation bench may legally break such a rule (for example ticks closer than REF_TREFI / 2 after
-  a change of REF_TREFI), the monitor instead drops a legal flag for good and the dependent
-  properties stop there.
+* Environment rules are assumptions, which Verilator checks like assertions. Where a simulation
+  bench may legally break a rule (for example ticks closer than REF_TREFI / 2 after a change of
+  REF_TREFI, or a bench that reuses a tag), the scheduler monitor instead drops a legal flag for
+  good and the dependent properties stop there. The assumption is then made only under
+  ``FORMAL``.
 * Every task runs from reset. A register without a reset in a harness (the migration tables and
   the watched line) starts at a value the solver picks and holds it.
 
@@ -33,8 +37,9 @@ Sizes
 -----
 
 The formal build reads ``formal/hbc_cfg_pkg.sv`` in place of a build package. It has two ports,
-one stack, 8 PCs, a 4-entry PC queue and 4 device granules. Some sizes are package constants that
-the build packages cannot change, so those units are proved at their full size.
+one stack, 8 PCs, a 4-entry PC queue and 4 device granules, and the harnesses use 2-bit AXI IDs
+for the read tracker and 1-bit IDs for the isolation harness. Some sizes are constants of
+``hbc_pkg`` that the build packages cannot change, so those units are proved at their full size.
 
 .. list-table::
    :header-rows: 1
@@ -54,7 +59,7 @@ the build packages cannot change, so those units are proved at their full size.
      - NUM_BANKS and BG_W from the build package
    * - QUEUE_DEPTH (scheduler)
      - 4
-     - none
+     - already set by the build package
 
 Harness environments
 --------------------
@@ -144,8 +149,10 @@ Properties
 The service bound of ``oldest_progress`` is computed from the registers as the age cap plus
 2 x max(tRAS, WL + 2 + tWR, tRTP), 2 x tRP, tRFCab, tRFCpb, tRCD, tRC, tRTW, WL + 2 + tWTR_L,
 tCCD_L and 32 cycles. It covers one forced refresh, one REFpb under way, closing and reopening the
-bank, one turnaround, the two selection stages and the 15-cycle write stall. A request that is
-not the oldest waits at most QUEUE_DEPTH times this bound.
+bank, one turnaround, the two selection stages and the 15-cycle write stall. A request becomes
+the oldest once the at most QUEUE_DEPTH - 1 requests ahead of it have issued, so QUEUE_DEPTH times
+this bound limits every wait. That product is not checked on its own. At the formal timings the
+bound is 83 cycles.
 
 Results
 -------
@@ -164,58 +171,66 @@ Results
      - smtbmc, yices
      - bounded, 13
      - pass
-     - 181
+     - 100
    * - ``formal_ingress_rd_free``
      - every ingress read property except the marker pair, with any burst and any tables
      - smtbmc, yices
      - bounded, 12
      - pass
-     - 134
+     - 66
    * - ``formal_ingress_rd_cover``
      - covers of the order task
      - smtbmc, yices
      - cover, 13
      - both reached at step 12
-     - 135
+     - 70
    * - ``formal_ingress_isolation``
      - ``read_isolation``, ``write_isolation``
      - smtbmc, yices
      - bounded, 10
-     - fail at step 6 (known issue)
-     - 61
+     - fail at step 6, see Findings
+     - 31
    * - ``formal_sched_safety``
      - every scheduler property
      - smtbmc, yices
      - bounded, 12
      - pass
-     - 181
+     - 94
    * - ``formal_sched_cover``
      - covers of the safety task
      - smtbmc, yices
      - cover, 12
      - both reached by step 11
-     - 46
+     - 25
    * - ``formal_sched_ready``
      - ``command_after_ready``, ``column_after_grant``
      - abc pdr
      - unbounded
      - pass
-     - 27
+     - 15
    * - ``formal_migrate``
      - every migration property
      - smtbmc, yices
      - bounded, 10
      - pass
-     - 45
+     - 21
 
 The times are wall-clock seconds of one ``make formal`` run with two tasks at a time, on a shared
-8-core machine under a load average of about 20. The whole run took 6 min 48 s.
+8-core machine under a load average of about 28. The whole run took 3 min 36 s.
 
 A failed cover fails its task, because a bounded proof whose depth never reaches the case it
 guards proves nothing about that case. The read covers ask for a beat of the watched burst that
 follows the end of a same-ID burst ahead of it, with the marker and with RLAST. The scheduler covers
 ask for a request that issues behind an earlier request to its own line, and for two column commands
 within reach of one bank group's tCCD_L.
+
+The same checkers were compiled into the scheduler bench (both builds), the small top-level bench
+and the small migration bench, and every test there passed with them. The migration bench has nine
+tests, among them writes in the same cycle as the copy of their line, a sweep of the copy pointer
+and writes across the swap. Whether the watched line also saw host writes during its copy in those
+runs was not measured. The large top-level benches were not rerun with them.
+
+A PDR run of the migration harness was stopped after seven minutes without a result.
 
 Findings
 --------
@@ -249,8 +264,7 @@ Not covered
   watches the first line that the engine copies.
 * Depth 12 of the scheduler reaches no ACT after a PRE to the same bank and no RD after a WR, so
   tRP, tRC and tWTR after those commands, and the refresh allowance (two ticks are 24 cycles
-  apart), are checked only in simulation. The same holds for ``oldest_progress``, whose bound is 83
-  cycles at the formal timings.
+  apart), are checked only in simulation. The same holds for ``oldest_progress``.
 * A PDR run of ``dram_timing``, and one of the scoreboard properties, did not close in five minutes
   and are not part of the target.
 * The order task covers only full-line INCR bursts. Narrow, WRAP and FIXED bursts and burst errors

@@ -23,8 +23,8 @@ module hbc_pc_sched_fv
   assign rst_n = reset_done_q;
 
   // CONFIGURATION
-  // Short timings keep the model within reach of the solver. Every rule still
-  // has a distinct value, and tRC exceeds tRRD_L as on a real device.
+  // Short timings keep the model within reach of the solver, and tRC still
+  // exceeds tRRD_L as on a real device.
   hbc_timing_t      cfg_timing;
   hbc_sched_cfg_t   cfg_sched;
   hbc_refresh_cfg_t cfg_refresh;
@@ -66,13 +66,6 @@ module hbc_pc_sched_fv
     assume (enq_req.col[COL_W-1:1] == '0);
     assume (enq_req.tag[QTAG_W-1:3] == '0);
   end
-
-  // FAIR LANE AND PHY
-`ifdef HBC_FV_FAIR
-  always_comb begin
-    assume (phy_ready && rd_grant && wr_grant);
-  end
-`endif
 
   // UNIT
   logic         credit;

@@ -74,7 +74,9 @@ failed=0
 known=0
 for entry in "${tasks[@]}"; do
   IFS=: read -r name file task <<<"$entry"
-  read -r status seconds <"$out_dir/$name.result" || status=ERROR
+  status=ERROR
+  seconds=""
+  [ -f "$out_dir/$name.result" ] && read -r status seconds <"$out_dir/$name.result"
   kind=$(proof_kind "$file" "$task")
   line="$name: $status in ${seconds:-?} s ($kind)"
   if [ "$status" == "PASS" ]; then
