@@ -238,14 +238,14 @@ Findings
 The isolation property fails on today's RTL in both directions, as expected from a check made once
 per burst at its address handshake.
 
-* Stimulus. Port 0 issues a one-beat read (INCR) to host granule 0 in cycle 1. The extent entry
+* Stimulus. Port 0 issues a one-beat FIXED read to host granule 0 in cycle 1. The extent entry
   maps it to device granule 3, and the owner entry of granule 3 is valid for port 0 in cycle 2,
   when the burst is decoded. Software clears that owner entry in cycle 3.
 * Expected. No line for granule 3 leaves port 0 from cycle 3 on. It is either held or answered
   with an error.
 * Seen. The line request for granule 3 is accepted by the map in cycle 5.
-* The write trace is the same with a one-beat FIXED write whose W beat comes with AW, and its line
-  leaves in cycle 5 as well.
+* The write trace is the same with a one-beat FIXED write whose W beat comes with AW. Its line
+  also leaves in cycle 5.
 
 The property stays as written. It should pass once the ingress checks ownership again per line at
 its exit.
@@ -257,14 +257,14 @@ Not covered
 
 * The migration task does not reach a copy. The start check alone reads 64 entries one per cycle,
   so no copy read can leave before about cycle 70, and a cover run took over ten minutes to reach
-  step 77 before it was stopped. Within depth 10 the task
-  checks only the host map with a migration that has not started (``write_leaves_once`` and
-  ``write_before_copy_to_old``). The migration properties reach copies in the Verilator benches,
-  where ``rtl/chk/hbc_migrate_prop_bind.sv`` binds the checker to the first port's write map and
-  watches the first line that the engine copies.
-* Depth 12 of the scheduler reaches no ACT after a PRE to the same bank and no RD after a WR, so
-  tRP, tRC and tWTR after those commands, and the refresh allowance (two ticks are 24 cycles
-  apart), are checked only in simulation. The same holds for ``oldest_progress``.
+  step 77 before it was stopped. Within depth 10 the task checks only the host map with a
+  migration that has not started (``write_leaves_once`` and ``write_before_copy_to_old``). In the
+  Verilator benches ``rtl/chk/hbc_migrate_prop_bind.sv`` binds the checker to the first port's
+  write map, and it watches the first line that the engine copies.
+* Depth 12 of the scheduler reaches no ACT after a PRE to the same bank and no RD after a WR to
+  the same bank group. tRP and tRC before a reopen, WL + 2 + tWTR_L, and the refresh allowance (two
+  ticks are 24 cycles apart) are therefore checked only in simulation. The same holds for
+  ``oldest_progress``.
 * A PDR run of ``dram_timing``, and one of the scoreboard properties, did not close in five minutes
   and are not part of the target.
 * The order task covers only full-line INCR bursts. Narrow, WRAP and FIXED bursts and burst errors
