@@ -265,8 +265,8 @@ Not covered
   the same bank group. tRP and tRC before a reopen, WL + 2 + tWTR_L, and the refresh allowance (two
   ticks are 24 cycles apart) are therefore checked only in simulation. The same holds for
   ``oldest_progress``.
-* A PDR run of ``dram_timing``, and one of the scoreboard properties, did not close in five minutes
-  and are not part of the target.
+* PDR runs of ``dram_timing``, of the scoreboard properties and of ``refresh_allowance`` did not
+  close in five to seven minutes each and are not part of the target.
 * The order task covers only full-line INCR bursts. Narrow, WRAP and FIXED bursts and burst errors
   are in the free task, where order is checked by beat counts only.
 * Request data is not checked in formal. The transaction-level model checks it in simulation.
