@@ -7,7 +7,7 @@ JOBS        ?= $(shell nproc)
 COVERAGE    ?= 1
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab synth-pc synth model clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab formal synth-pc synth model clean
 
 all: lint test elab
 
@@ -41,6 +41,10 @@ elab:
 	  echo "yosys elab: $$build"; \
 	  bash syn/elab.sh $$build $(BUILD_DIR)/elab_$$build || exit 1; \
 	done
+
+# FORMAL PROOFS
+formal:
+	bash formal/run.sh $(BUILD_DIR)/formal
 
 # SYNTHESIS
 synth-pc:
