@@ -244,5 +244,5 @@ Every design unit is at 100% except two.
 * hbc_migrate (50 of 51 lines, 67 of 68 branches). The ``default`` arm of the phase case and the
   swap of a region that was disabled during its migration are never run.
 * hbc_rebalancer (28 of 31 lines, 53 of 56 branches). A search that finds no region, the aborts of a
-  region visit, the move count
-  clipped to the free slots and the ``default`` arm of its state case are never run.
+  region visit, the move count clipped to the free slots and the ``default`` arm of its state case
+  are never run.
