@@ -6,7 +6,7 @@ YOSYS       ?= yosys
 JOBS        ?= 4
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang test elab synth-pc synth model clean
+.PHONY: all lint lint-verilator lint-slang test elab synth-pc synth pnr pnr-report gate model clean
 
 all: lint test elab
 
@@ -42,6 +42,21 @@ synth-pc:
 
 synth:
 	bash syn/synth_all.sh $(BUILD_DIR)/synth
+
+# LAYOUT AND GATE LEVEL
+UNIT      ?= ingress_rd
+NUM_CORES ?= 4
+PNR_FLOW  = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+            WORK_HOME=$(CURDIR)/$(BUILD_DIR)/pnr UNIT=$(UNIT) NUM_CORES=$(NUM_CORES)
+
+pnr:
+	$(PNR_FLOW) finish
+
+pnr-report:
+	python3 syn/pnr_report.py $(BUILD_DIR)/pnr
+
+gate:
+	bash syn/gate.sh $(BUILD_DIR)/gate
 
 # PROTOCOL MODELS
 model:

@@ -1,0 +1,44 @@
+REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+UNIT  ?= ingress_rd
+BUILD ?= large
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = hbc_$(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+# SOURCES
+# The RAM wrapper is swapped for its layout view, which maps large arrays to register-file macros.
+RTL_FILES := $(shell grep -v '^\s*$$' $(REPO_ROOT)/rtl/hbc_$(BUILD).f)
+export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(subst rtl/prim/hbc_ram_1r1w.sv,rtl/prim/hbc_ram_1r1w_asap7.sv,$(RTL_FILES)))
+export SDC_FILE      = $(REPO_ROOT)/syn/pnr/constraint.sdc
+
+ifneq ($(strip $(PARAMS)),)
+export VERILOG_TOP_PARAMS = $(PARAMS)
+endif
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+export ABC_AREA           = 0
+
+# MACROS
+MACRO_NAMES = fakeregfile_128x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/pnr/final_report.tcl
