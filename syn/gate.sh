@@ -82,8 +82,10 @@ grep -q '^PASS gate.reset_known' "$out/reset.log" \
 
 # TOP-LEVEL TEST
 # Verilator has no 1995 UDP tables, so the top-level test takes the netlist flattened over the
-# Liberty cell functions instead of the cell models.
-printf '%s\n' "$out/hbc_top_flat.v" "$repo/rtl/prim/hbc_ram_1r1w.sv" "$out/ram_models.v" > "$out/gate.f"
+# Liberty cell functions instead of the cell models. The bench reads its file list relative to the
+# repository.
+printf '%s\n' "$(realpath --relative-to="$repo" "$out/hbc_top_flat.v")" rtl/prim/hbc_ram_1r1w.sv \
+  "$(realpath --relative-to="$repo" "$out/ram_models.v")" > "$out/gate.f"
 /usr/bin/time -v -o "$out/verilator_time.txt" \
   make -s -C "$repo/dv/top" build BUILD=small FLIST="$out/gate.f" CHKLIST= OUT="$out/top" \
   || { echo "gate: Verilator build failed (see $out/top)"; exit 1; }
