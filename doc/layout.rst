@@ -78,7 +78,7 @@ flops. Simulation keeps the behavioural wrapper.
      - 16 x 576
      - 13 x ``fakeregfile_32x46``, rows 16 to 31 unused
    * - any other array over 4,096 bits, up to 128 words
-     - 
+     - any
      - one column of 64 or 46 bits per macro
 
 The macros have abstract views only (LEF and Liberty), so their GDS is left empty
@@ -163,8 +163,8 @@ Its stage reports give the following, with the worst slack taken over both corne
      - worst hold slack
    * - synthesis
      - 40,520 and 9 macros, 8,231 um²
-     - 
-     - 
+     - not timed
+     - not timed
    * - floorplan
      - 45,671
      - +1,125 ps
@@ -178,9 +178,12 @@ Its stage reports give the following, with the worst slack taken over both corne
      - +664 ps
      - +5.8 ps
    * - global route
-     - 
+     - 49,108, 8,864 um² with the macros
      - +582 ps
-     - 
+     - +26.1 ps
+
+Global routing cleared its overflow and left no antenna violation. Detailed routing, the DRC
+count and the final extraction are still to come for this unit.
 
 The worst setup path after the clock tree is the tracker's R selection loop at the slow corner.
 It starts at ``succ_q[2]`` and ends at ``succ_q[4]``, through the successor decode, the ready
