@@ -205,3 +205,6 @@ The gate-level figures of ``make gate`` are these.
      - 16 minutes, then 15 minutes to run 208 cycles
    * - reset from unknown state
      - pass, every checked output known in reset and for 200 idle cycles after it
+   * - Verilator on the flattened netlist
+     - 21 minutes and 7.6 GB to verilate (262 MB of C++ in 223 files), compile and
+       ``one_pc_single`` not finished

@@ -87,7 +87,7 @@ grep -q '^PASS gate.reset_known' "$out/reset.log" \
 printf '%s\n' "$(realpath --relative-to="$repo" "$out/hbc_top_flat.v")" rtl/prim/hbc_ram_1r1w.sv \
   "$(realpath --relative-to="$repo" "$out/ram_models.v")" > "$out/gate.f"
 /usr/bin/time -v -o "$out/verilator_time.txt" \
-  make -s -C "$repo/dv/top" build BUILD=small FLIST="$out/gate.f" CHKLIST= OUT="$out/top" \
+  make -s -C "$repo/dv/top" build BUILD=small JOBS="${JOBS:-3}" FLIST="$out/gate.f" CHKLIST= OUT="$out/top" \
   || { echo "gate: Verilator build failed (see $out/top)"; exit 1; }
 seconds=$(awk -F': ' '/Elapsed \(wall clock\)/ {print $2}' "$out/verilator_time.txt")
 memory_kb=$(awk -F': ' '/Maximum resident set size/ {print $2}' "$out/verilator_time.txt")
