@@ -7,7 +7,7 @@ JOBS        ?= $(shell nproc)
 COVERAGE    ?= 1
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab formal synth-pc synth model clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab formal synth-pc synth pnr pnr-report gate model clean
 
 all: lint test elab
 
@@ -52,6 +52,21 @@ synth-pc:
 
 synth:
 	bash syn/synth_all.sh $(BUILD_DIR)/synth
+
+# LAYOUT AND GATE LEVEL
+UNIT      ?= ingress_rd
+NUM_CORES ?= 4
+PNR_FLOW  = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+            WORK_HOME=$(CURDIR)/$(BUILD_DIR)/pnr UNIT=$(UNIT) NUM_CORES=$(NUM_CORES)
+
+pnr:
+	$(PNR_FLOW) finish
+
+pnr-report:
+	python3 syn/pnr_report.py $(BUILD_DIR)/pnr
+
+gate:
+	bash syn/gate.sh $(BUILD_DIR)/gate
 
 # PROTOCOL MODELS
 model:
