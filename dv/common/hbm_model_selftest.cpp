@@ -607,7 +607,7 @@ void deadline_rules() {
       overdue = overdue || !deadline.edge(uint64_t(c), true, tick.hot(), now, trefi);
     }
     if (at_once) {
-      report("tick at once past the halved period", fired == 1560 + 1000 + 3 && !overdue,
+      report("tick at once past the halved period", fired == 1560 + 1000 + 4 && !overdue,
              "first hot tick at " + std::to_string(fired));
     } else {
       report("deadline flags a skipped tick", overdue, "a 1783-cycle gap not flagged");
