@@ -21,8 +21,9 @@ module hbc_ingress_rd_fv
     input logic                            ret_valid,
     input logic        [        TAG_W-1:0] ret_tag,
     input logic        [       LINE_W-1:0] ret_data,
+    input logic                            iso_hold,
     input logic                            burst_err_taken,
-    input logic                            region_err_taken
+    input logic                            line_err_taken
 );
 
   // RESET
@@ -38,9 +39,19 @@ module hbc_ingress_rd_fv
   // LEGAL FULL-LINE BURSTS
   // The line marker counts one line per beat, so this task keeps to
   // full-line INCR bursts inside their page and to a port that owns every
-  // granule.
+  // granule. The extent table also holds still, because a line revoked at the
+  // exit never reaches the map and would shift the line numbering.
 `ifdef HBC_FV_LINE_MARK
+  hbc_extent_t [HOST_GRANULES-1:0] extent_q;
+
+  always_ff @(posedge clk) begin
+    extent_q <= cfg_extent;
+  end
+
   always_comb begin
+    if (rst_n) begin
+      assume (cfg_extent == extent_q);
+    end
     assume (axi_arburst == BURST_INCR);
     assume (axi_arsize == 3'd6);
     assume (axi_araddr[LINE_OFFSET_W-1:0] == '0);
@@ -64,7 +75,8 @@ module hbc_ingress_rd_fv
   logic                            map_rd_valid;
   hbc_line_req_t                   map_rd_req;
   hbc_err_event_t                  burst_err;
-  hbc_err_event_t                  region_err;
+  hbc_err_event_t                  line_err;
+  logic                            line_exit;
   logic                            evt_line;
 
   hbc_ingress_rd #(
@@ -88,6 +100,7 @@ module hbc_ingress_rd_fv
       .axi_rlast       (axi_rlast),
       .cfg_extent      (cfg_extent),
       .cfg_owner       (cfg_owner),
+      .iso_hold        (iso_hold),
       .map_rd_valid    (map_rd_valid),
       .map_rd_ready    (map_rd_ready),
       .map_rd_req      (map_rd_req),
@@ -98,8 +111,9 @@ module hbc_ingress_rd_fv
       .ret_data        (ret_data),
       .burst_err       (burst_err),
       .burst_err_taken (burst_err_taken),
-      .region_err      (region_err),
-      .region_err_taken(region_err_taken),
+      .line_err        (line_err),
+      .line_err_taken  (line_err_taken),
+      .line_exit       (line_exit),
       .evt_line        (evt_line)
   );
 
