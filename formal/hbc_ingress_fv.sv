@@ -1,4 +1,4 @@
-// Formal harness of one host ingress port with free extent and owner tables.
+// Formal harness of one host ingress port behind a fenced register block.
 module hbc_ingress_fv
   import hbc_pkg::*;
 #(
@@ -30,14 +30,16 @@ module hbc_ingress_fv
     input logic [3:0] axi_arcache,
     input logic [2:0] axi_arprot,
     input logic axi_rready,
-    input hbc_extent_t [HOST_GRANULES-1:0] cfg_extent,
-    input hbc_owner_t [DEV_GRANULES-1:0] cfg_owner,
+    input logic table_setup,
+    input hbc_extent_t [HOST_GRANULES-1:0] next_extent,
+    input hbc_owner_t [DEV_GRANULES-1:0] next_owner,
     input logic map_rd_ready,
     input logic map_wr_ready,
     input logic map_rd_err_valid,
     input logic [TAG_W-1:0] map_rd_err_tag,
     input logic map_wr_err_valid,
     input logic [TAG_W-1:0] map_wr_err_tag,
+    input logic [NUM_STACKS-1:0] adm_rd_valid,
     input logic [NUM_STACKS-1:0] adm_wr_valid,
     input logic [NUM_STACKS-1:0][TAG_W-1:0] adm_wr_tag,
     input logic ret_valid,
@@ -54,6 +56,36 @@ module hbc_ingress_fv
   end
 
   assign rst_n = reset_done_q;
+
+  // REGISTER BLOCK FENCE
+  // An EXTENT or OWNER write raises the hold after its setup phase. Its access
+  // phase lasts until the port has no line in flight, and the tables take the
+  // written value at the edge that ends it. The tables have no reset, so they
+  // start at any value and otherwise hold it.
+  hbc_extent_t [HOST_GRANULES-1:0] cfg_extent;
+  hbc_owner_t [DEV_GRANULES-1:0] cfg_owner;
+  logic iso_hold;
+  logic iso_busy;
+  logic table_write_done;
+
+  assign table_write_done = iso_hold && !iso_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iso_hold <= 1'b0;
+    end else if (!iso_hold && table_setup) begin
+      iso_hold <= 1'b1;
+    end else if (table_write_done) begin
+      iso_hold <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && table_write_done) begin
+      cfg_extent <= next_extent;
+      cfg_owner  <= next_owner;
+    end
+  end
 
   // UNIT
   logic axi_awready;
@@ -121,6 +153,8 @@ module hbc_ingress_fv
       .axi_rlast(axi_rlast),
       .cfg_extent(cfg_extent),
       .cfg_owner(cfg_owner),
+      .iso_hold(iso_hold),
+      .iso_busy(iso_busy),
       .map_rd_valid(map_rd_valid),
       .map_rd_ready(map_rd_ready),
       .map_rd_req(map_rd_req),
@@ -132,6 +166,7 @@ module hbc_ingress_fv
       .map_rd_err_tag(map_rd_err_tag),
       .map_wr_err_valid(map_wr_err_valid),
       .map_wr_err_tag(map_wr_err_tag),
+      .adm_rd_valid(adm_rd_valid),
       .adm_wr_valid(adm_wr_valid),
       .adm_wr_tag(adm_wr_tag),
       .ret_valid(ret_valid),

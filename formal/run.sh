@@ -11,13 +11,14 @@ mkdir -p "$out_dir"
 # TASKS
 # Each entry is a result name, the sby file and its task (or - for none).
 tasks=(
+  "formal_ingress_isolation:ingress_iso.sby:safety"
   "formal_ingress_rd_order:ingress_rd.sby:order"
   "formal_sched_safety:pc_sched.sby:safety"
   "formal_ingress_rd_free:ingress_rd.sby:free"
   "formal_ingress_rd_cover:ingress_rd.sby:cover"
   "formal_sched_cover:pc_sched.sby:cover"
   "formal_sched_ready:pc_sched.sby:ready"
-  "formal_ingress_isolation:ingress_iso.sby:-"
+  "formal_ingress_iso_cover:ingress_iso.sby:cover"
   "formal_migrate:migrate.sby:-"
 )
 
