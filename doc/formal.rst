@@ -67,9 +67,18 @@ Harness environments
 Each harness leaves every input free except for the rules below.
 
 * Read tracker. The map side returns data or an error completion only for a tag that is in flight,
-  once. In the ``order`` task bursts are full-line INCR bursts inside their 4 KB page and the port
-  owns every granule. The ``free`` task has no such limit.
-* Isolation. None. The extent and owner tables are free inputs in every cycle.
+  once. ``iso_hold`` and the error report handshakes are free. In the ``order`` task bursts are
+  full-line INCR bursts inside their 4 KB page, the port owns every granule and the extent table
+  keeps its first value. A line revoked at the exit never reaches the map, so a table change there
+  would shift the line numbering of the marker. The ``free`` task has no such limit, and both
+  tables are free in every cycle.
+* Isolation. The harness models the fence of the register block. An EXTENT or OWNER write may
+  start its setup phase in any cycle outside another such write, and ``iso_hold`` is high from the
+  next cycle. The access phase ends in the first cycle with ``iso_busy`` low. At that edge both
+  tables take any new value and ``iso_hold`` falls. Otherwise the tables hold, and they start at
+  any value. The map may take a line or admit one in any cycle, but a line is admitted
+  (``adm_rd_valid``, ``adm_wr_valid``) or completed outside every region (``map_rd_err_valid``,
+  ``map_wr_err_valid``) only after the map has taken it.
 * Scheduler. The timing registers hold short values (tRCD 2, tRP 2, tRAS 3, tRC 5, tRRD_S 1,
   tRRD_L 2, tFAW 4, tCCD_S 1, tCCD_L 2, tWTR_S 1, tWTR_L 2, tRTW 2, tWR 1, tRTP 1, tRFCpb 4,
   tRFCab 6, tRREFD 1), the age cap is 4, REF_TREFI is 48 and both refresh limits are 1. Requests
@@ -108,8 +117,15 @@ Properties
      - the free entry count never wraps below zero (it stays at or below 128)
    * - ``read_isolation``, ``write_isolation``
      - ingress
-     - a line leaves for the map only if the owner table gives its device granule to this port in
+     - a line is placed in the request register towards the map only if the owner table gives its
+       device granule to this port in the cycle it is placed
+   * - ``read_handover``, ``write_handover``
+     - ingress
+     - a line is handed to the map only if the owner table gives its device granule to this port in
        that cycle
+   * - ``fence_drained``
+     - ingress
+     - when a table change takes effect, no line placed under the old tables is still in flight
    * - ``dram_timing``
      - scheduler
      - every command keeps the timing and bank-state rules of the interface specification, checked
@@ -154,6 +170,26 @@ the oldest once the at most QUEUE_DEPTH - 1 requests ahead of it have issued, so
 this bound limits every wait. That product is not checked on its own. At the formal timings the
 bound is 83 cycles.
 
+The isolation checker sees a line leave the ingress when a request register that was empty or
+handed over in the previous cycle is valid. The line was then placed at the last edge, so it is
+checked against the tables of the previous cycle. The checker keeps its own count of lines in
+flight, from these placements down to the admissions and the error completions of the map, and it
+does not read ``iso_busy`` for it. A table change seen in a cycle took effect at the last edge. At
+that point every line placed up to and including that edge must have been admitted or completed.
+A line whose admission is signalled in the cycle that ends at that edge is in its PC queue when
+the change takes effect, and it counts as done.
+
+The handover pair is the promise of the interface specification for lines that reach the address
+map. It holds only because the fence keeps the tables still while a line waits in a request
+register. Three rules of the environment are assumptions in the checker: ``table_fenced`` (a table
+changes only at the edge after a cycle with ``iso_hold`` high and ``iso_busy`` low) and
+``rd_retire_live`` and ``wr_retire_live`` (no more admissions and error completions than lines
+the map has taken). In the top-level benches Verilator checks them like assertions against the
+register block and the map.
+
+The extent part of the exit check (the entry is valid and still names the decoded granule) is not
+stated as a property, because the line request carries no host granule.
+
 Results
 -------
 
@@ -166,63 +202,74 @@ Results
      - depth
      - result
      - time (s)
+   * - ``formal_ingress_isolation``
+     - ``read_isolation``, ``write_isolation``, ``read_handover``, ``write_handover``,
+       ``fence_drained``
+     - smtbmc, bitwuzla
+     - bounded, 16
+     - pass
+     - 232
+   * - ``formal_ingress_iso_cover``
+     - covers of the isolation task
+     - smtbmc, yices
+     - cover, 12
+     - all three reached by step 10
+     - 45
    * - ``formal_ingress_rd_order``
      - every ingress read property, with the line marker
      - smtbmc, yices
      - bounded, 13
      - pass
-     - 100
+     - 77
    * - ``formal_ingress_rd_free``
      - every ingress read property except the marker pair, with any burst and any tables
      - smtbmc, yices
      - bounded, 12
      - pass
-     - 66
+     - 53
    * - ``formal_ingress_rd_cover``
      - covers of the order task
      - smtbmc, yices
      - cover, 13
      - both reached at step 12
-     - 70
-   * - ``formal_ingress_isolation``
-     - ``read_isolation``, ``write_isolation``
-     - smtbmc, yices
-     - bounded, 10
-     - fail at step 6, see Findings
-     - 31
+     - 88
    * - ``formal_sched_safety``
      - every scheduler property
      - smtbmc, yices
      - bounded, 12
      - pass
-     - 94
+     - 61
    * - ``formal_sched_cover``
      - covers of the safety task
      - smtbmc, yices
      - cover, 12
      - both reached by step 11
-     - 25
+     - 21
    * - ``formal_sched_ready``
      - ``command_after_ready``, ``column_after_grant``
      - abc pdr
      - unbounded
      - pass
-     - 15
+     - 12
    * - ``formal_migrate``
      - every migration property
      - smtbmc, yices
      - bounded, 10
      - pass
-     - 21
+     - 19
 
 The times are wall-clock seconds of one ``make formal`` run with two tasks at a time, on a shared
-8-core machine under a load average of about 28. The whole run took 3 min 36 s.
+8-core machine under a load average of about 12. The whole run took 5 min 11 s.
+
+The isolation task uses bitwuzla. With yices, step 13 alone took over four minutes.
 
 A failed cover fails its task, because a bounded proof whose depth never reaches the case it
-guards proves nothing about that case. The read covers ask for a beat of the watched burst that
-follows the end of a same-ID burst ahead of it, with the marker and with RLAST. The scheduler covers
-ask for a request that issues behind an earlier request to its own line, and for two column commands
-within reach of one bank group's tCCD_L.
+guards proves nothing about that case. The isolation covers ask for a table change after a fenced
+write has waited for a line, and after such a change for a line that leaves and for a line that is
+revoked. The read covers ask for a beat of the watched burst that follows the end of a same-ID
+burst ahead of it, with the marker and with RLAST. The scheduler covers ask for a request that
+issues behind an earlier request to its own line, and for two column commands within reach of one
+bank group's tCCD_L.
 
 The same checkers were compiled into the scheduler bench (both builds), the small top-level bench
 and the small migration bench, and every test there passed with them. The migration bench has nine
@@ -230,27 +277,46 @@ tests, among them writes in the same cycle as the copy of their line, a sweep of
 and writes across the swap. Whether the watched line also saw host writes during its copy in those
 runs was not measured. The large top-level benches were not rerun with them.
 
+The reworked ingress checker was compiled into the small top-level bench, and its 30 tests were run
+once with it. 29 passed. ``small.reset_keeps_dram`` failed on HBM bank-state rules across its
+resets (ACT and REFpb to open banks), and no assertion or assumption of any checker fired in it.
+Whether a fenced write waited for a line in those runs was not measured. The large top-level bench
+was not rerun with this checker.
+
 A PDR run of the migration harness was stopped after seven minutes without a result.
 
 Findings
 --------
 
-The isolation property fails on today's RTL in both directions, as expected from a check made once
-per burst at its address handshake.
+No property failed within its depth.
 
-* Stimulus. Port 0 issues a one-beat FIXED read to host granule 0 in cycle 1. The extent entry
-  maps it to device granule 3, and the owner entry of granule 3 is valid for port 0 in cycle 2,
-  when the burst is decoded. Software clears that owner entry in cycle 3.
-* Expected. No line for granule 3 leaves port 0 from cycle 3 on. It is either held or answered
-  with an error.
-* Seen. The line request for granule 3 is accepted by the map in cycle 5.
-* The write trace is the same with a one-beat FIXED write whose W beat comes with AW. Its line
-  also leaves in cycle 5.
+The isolation task failed at step 6 on the ingress that checked ownership once per burst, when the
+burst was decoded. The ingress now checks every line again at its exit and fences extent and owner
+writes, and the reworked properties pass to depth 16. The earlier property read the owner table at
+the map handshake with both tables free in every cycle. Under the fence it is ``read_handover``
+and ``write_handover``.
 
-The property stays as written. It should pass once the ingress checks ownership again per line at
-its exit.
+We also ran four one-line mutations of the ingress through the isolation task with
+``formal/mutants.sh``, which is not part of ``make formal``. Each one failed it.
 
-No other property failed within its depth.
+.. list-table::
+   :header-rows: 1
+
+   * - mutation
+     - change
+     - properties failing at the first failed step
+   * - ``rd_exit_open``
+     - the read exit ignores ``iso_hold``
+     - ``fence_drained``
+   * - ``wr_exit_open``
+     - the write exit ignores ``iso_hold``
+     - ``fence_drained``, ``write_handover``
+   * - ``rd_exit_unchecked``
+     - a read line leaves without the exit check
+     - ``read_isolation``
+   * - ``flight_without_writes``
+     - the lines-in-flight count leaves out write lines
+     - ``fence_drained``
 
 Not covered
 -----------
@@ -267,6 +333,14 @@ Not covered
   ``oldest_progress``.
 * PDR runs of ``dram_timing``, of the scoreboard properties and of ``refresh_allowance`` did not
   close in five to seven minutes each and are not part of the target.
+* The isolation harness has one port, so the fence there waits for that port alone. In
+  ``hbc_top`` the register block waits for the lines of every port.
+* Within depth 16 the isolation task reaches one fenced write that waits for a line (its change
+  takes effect at step 9) and the lines that leave after it. No cover asks for a second fenced
+  write with lines in flight, so whether the depth reaches one is not known.
+* The interface specification bounds the wait of a fenced write at 8 access cycles when every line
+  in flight goes to a different PC with an empty queue. That bound needs the map and the router
+  and is not checked in formal.
 * The order task covers only full-line INCR bursts. Narrow, WRAP and FIXED bursts and burst errors
   are in the free task, where order is checked by beat counts only.
 * Request data is not checked in formal. The transaction-level model checks it in simulation.
