@@ -243,3 +243,505 @@ Budgets
 
 The scheduler with its refresh slice has a budget of 6,000 cells in the large build, which is why it
 keeps no open-row register per bank and only one age counter.
+
+Scheduler area budget
+---------------------
+
+The requirement is a large-build PC scheduler with its refresh slice under 6,000 cells after
+synthesis, and ``make synth-pc`` reports 11,641 for the present RTL. We plan the redesign against an
+allocation of 5,400 cells so that there is margin. Every feature stays: the 16-entry queue, the age
+matrix, row-hit-first two-stage selection with an age cap, shared bank and bank-group checks,
+read/write batching and the whole refresh slice, with REFpb pacing and reset recovery added.
+
+Our calibrated estimate for the structure below is 8,505 cells, so the structure does not yet meet
+the allocation, nor the requirement. The gap and the decisions it needs are at the end of this
+section. The estimates are not measurements of the redesign, which is not written yet. The
+"measured" column is filled from ``make synth-pc`` once it is.
+
+Where the cells are today
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit was mapped alone with the mapping steps of ``syn/synth_unit.sh`` and one tie cell, as the
+flow uses. The same mapping gives 11,759 cells for the whole present scheduler, within 1% of
+``make synth-pc``, so we take prototype figures from it as flow figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - flops
+     - cells
+   * - hbc_pc_sched_timing
+     - 288
+     - 3,374
+   * - hbc_age_matrix, two request vectors
+     - 120
+     - 787
+   * - hbc_refresh
+     - 93
+     - 723
+   * - queue, compares, stage 1 and 2, batching, command registers
+     - 792
+     - 6,875
+
+Budget
+~~~~~~
+
+Flop counts are exact for the structure described below. Cells are estimates built from the
+calibration figures further down, and the basis column says which ones. Two prototypes were also
+mapped whole. The queue and selection prototype (every line from queue storage to command registers,
+with the timing and refresh units as black boxes, and the scan-bank compare) maps to 5,470 cells,
+which is 632 more than its lines add up to. That difference is fan-out buffering and glue between the
+parts, and it is carried as its own line. The timing prototype maps to 2,232 cells and is split
+between the per-bank and shared lines by ablation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part
+     - flops
+     - estimate (cells)
+     - basis
+     - measured
+   * - queue storage
+     - 928
+     - 990
+     - 58 gated bits per entry without reset at the measured 1.06 cells per bit, one ICG per entry
+     -
+   * - entry state
+     - 80
+     - 400
+     - valid, hit, wait, tail and link_valid, 2 cells per reset flop (measured) and about 3 for the next state (estimated)
+     -
+   * - enqueue compare and hit inheritance
+     - 0
+     - 720
+     - 16 compares of 19 + 4 bits (571, measured), hit and wait reductions, root select, bank decoder (estimated)
+     -
+   * - ACT sibling update and line release
+     - 4
+     - 260
+     - two sets of 16 compares of 4 bits (88 each, measured), issue index encoder and update gating (estimated)
+     -
+   * - stage-1 candidates
+     - 40
+     - 570
+     - two bank-ready selects from the stored one-hot bank (176 each, measured), 40 reset flops, per-entry terms (estimated)
+     -
+   * - stage-2 eligibility
+     - 0
+     - 370
+     - row and column bank masks (88 each, measured), group selects, aged scope and pick request (estimated)
+     -
+   * - stage-2 pick multiplexer
+     - 0
+     - 500
+     - 34-bit one-hot multiplexer of 16 (388 alone, measured) plus fan-out on the late pick vector (estimated)
+     -
+   * - age matrix, one request vector
+     - 120
+     - 560
+     - hbc_age_matrix with NUM_REQ = 1 (559, measured)
+     -
+   * - age cap
+     - 32
+     - 150
+     - seen and aged bits per entry, three 16-input reductions (estimated)
+     -
+   * - per-bank state
+     - 112
+     - 960
+     - share of the timing prototype. Counters at 5.4 cells per bank and bit and the per-bank tRCD check (195) by ablation (measured), open bits and readiness (estimated)
+     -
+   * - shared timing and refresh timers
+     - 123
+     - 1,272
+     - timing prototype (2,232, measured) less the per-bank line. The column history checks alone are 311 by ablation
+     -
+   * - batching
+     - 10
+     - 120
+     - present logic, watermark compares and write counter (estimated)
+     -
+   * - command registers
+     - 46
+     - 110
+     - 17 reset and 29 plain flops, row command multiplexer (estimated)
+     -
+   * - refresh slice
+     - 93
+     - 801
+     - hbc_refresh (723, measured), scan-bank compare moved in (88, measured), spacing rule removed
+     -
+   * - refresh pacing
+     - 14
+     - 75
+     - 12-bit pace counter and 2-bit credit (estimated)
+     -
+   * - reset recovery
+     - 1
+     - 15
+     - one flop and the gating of the issue and refresh requests (estimated)
+     -
+   * - fan-out and glue in the queue and selection
+     - 0
+     - 632
+     - queue and selection prototype (5,470, measured) less the sum of its lines
+     -
+   * - total
+     - 1,603
+     - 8,505
+     -
+     -
+
+Entry fields
+~~~~~~~~~~~~
+
+Each entry holds the fields below. The whole group is written only at enqueue, through one clock gate
+per entry whose enable is ``enq_fire && alloc_onehot[i]``, so no flop in it needs an enable
+multiplexer. None of these flops is reset. The two index fields are read only while their reset
+qualifier (wait, link_valid) is set, so they are treated as payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - bits
+     - use
+   * - is_write
+     - 1
+     - direction
+   * - bank
+     - 4
+     - compares, command
+   * - bank_onehot
+     - 16
+     - bank-ready selects in stage 1
+   * - row
+     - 15
+     - enqueue compare, ACT
+   * - col
+     - 4
+     - line compare, command
+   * - tag
+     - 10
+     - QTAG_W, column command
+   * - wait_idx
+     - 4
+     - older entry of the same line
+   * - link_idx
+     - 4
+     - root entry of the same row
+
+The one-hot bank costs 16 flops per entry and turns each stage-1 select from 28 cells into 11. The
+binary bank stays because a 4-bit compare is cheaper than a one-hot one.
+
+Every entry also has seven reset flops that are updated often and are not gated: valid, hit, wait,
+tail (youngest of its line), link_valid, seen and aged.
+
+The clock gate is a wrapper in ``rtl/prim`` around ICGx1_ASAP7_75t_R, with a behavioural latch and
+AND model for simulation. The platform lists ICG* as DONT_USE, so the mapper never picks the cell and
+the wrapper instantiates it. The layout must build the clock tree through the 16 gates and meet hold
+at the fast corner. The entry state, per-bank state and everything else stay on the ungated clock.
+
+Row links
+~~~~~~~~~
+
+One (bank, row) comparator per entry remains, against the enqueueing request. The entries that an
+ACT turns into hits are found through row links recorded at enqueue instead of a second compare
+against the row command.
+
+* A group is the set of queued entries with one bank and row. Its root has link_valid clear and
+  every other member has link_valid set and link_idx naming the root. The root is older than its
+  members.
+* At enqueue, the matching entries whose link_valid is clear are the candidate roots. If there are
+  any, the new entry links to the lowest-numbered one. If there are none, it becomes a root.
+* Only a root can be a stage-1 row candidate, so a member never asks for PRE or ACT.
+* The issuing entry's index is registered (``cmd_idx_q``, 4 bits). In the cycle the ACT is in the
+  row command register, every entry with link_valid set and link_idx equal to ``cmd_idx_q`` sets its
+  hit bit. This is the cycle in which the present RTL sets hits from the row compare, and the bank's
+  wait counter keeps stage 1 off that bank meanwhile. The entry that caused the ACT sets its own hit
+  at the decision, as now.
+* In the cycle after a root's column command, every entry linked to it clears link_valid and becomes
+  a root. No link to a freed slot survives the cycle in which the slot can be written again.
+* Hit inheritance at enqueue and the line wait are unchanged (``enq_hit``, ``wait_idx``).
+
+A root can leave while its members are hits. If a PRE later closes their bank, the former members are
+separate roots of one row, and after the first of them reopens the row the others precharge it and
+open it again. Only bandwidth is lost, and only on same-row entries that outlive their root across a
+PRE. A hit bit is never set wrongly, which is the property the checker must hold: every entry with
+hit set addresses the open row of its bank.
+
+Age cap
+~~~~~~~
+
+The register block sends ``age_tick``, one cycle in every max(age_cap, 1) cycles, to every PC. An
+enqueue clears an entry's seen and aged bits. A tick sets aged on every entry whose seen bit is set,
+and then sets seen. An entry is therefore aged from between age_cap + 2 and 2 x age_cap + 1 cycles
+after its enqueue cycle. The interface specification states this range in place of the present
+single age counter.
+
+* While any entry is aged (``s1_any_aged_q``), stage 2 considers only aged entries, and the one age
+  vector picks the oldest eligible one. An aged hit is eligible in either mode.
+* The precharge block (``s1_pre_block_q``) is off while any entry is aged.
+* Batching switches to writes on an aged write when no read is aged, and to reads on an aged read when
+  no write is aged. With both, the mode holds.
+
+The age matrix keeps only the pick vector. The present valid vector, ``s1_oldest_q`` and the 10-bit
+age counter go.
+
+Stage 1 then registers 40 flops: ``s1_col_cand_q`` and ``s1_row_cand_q`` (16 each),
+``s1_rd_live_q``, ``s1_wr_live_q``, ``s1_pre_block_q``, ``s1_any_aged_q``, ``s1_aged_read_q``,
+``s1_aged_write_q``, and the ``rd_cand`` and ``wr_cand`` outputs.
+
+Per-bank state
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bits per bank
+     - reset
+     - loads
+   * - bank_open_q
+     - 1
+     - 1
+     - ACT sets, PRE and PREA clear
+   * - bank_wait_q
+     - 6
+     - 0
+     - act_pre on ACT, rp on PRE or PREA, and on RD or WR the larger of the count less one and rtp or wr_pre
+
+Every per-bank spacing must fit in 6 bits. TIM_RP, TIM_RAS, TIM_RC and TIM_RTP become 6-bit fields,
+and TIM_WR holds at most 57 (WL + 2 + 57 = 63). A larger write is stored as the largest legal value,
+and the interface specification states the ranges. The test values are at most 20 cycles. REFpb does
+not load the bank counter, because tRFCpb is held by a refresh timer.
+
+Shared timing
+~~~~~~~~~~~~~
+
+The activate history (four ages of 8 bits and banks of 4), the column, write and read ages, and their
+checks are kept as they are, with the derived spacings taken from the register block. The REFpb age
+counter and the tRFCab counter go. Two shared refresh timers replace them, each a 10-bit down-counter
+and a 4-bit bank, plus one bit that marks timer 0 as holding a REFab.
+
+* REFpb loads a free timer with refpb_hold and the bank. A bank named by a busy timer is not
+  row-ready.
+* REFpb needs a free timer and every busy timer at or below refpb_gap, which keeps tRREFD. The
+  timers use the present counter convention, in which a wait is done at two.
+* REFab needs both timers free. It loads timer 0 with tRFCab and sets the REFab bit, which blocks
+  both buses until the timer is done.
+
+Two timers cap the REFpbs in flight at two. Pacing keeps the slice below that at the test values
+(tRFCpb of 64 against a pace of 48 cycles while hot). If registers are set so that pacing asks for
+more, REFpb waits for a timer and the forced REFab keeps every bank inside its postponement limit.
+
+Values from the register block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These values are the same for every PC. The register block computes them once from the locked
+timing registers and sends them registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - value
+     - bits
+     - definition
+   * - act_pre
+     - 6
+     - max(tRAS, tRC - tRP), 0 if tRC is below tRP
+   * - wr_pre
+     - 6
+     - WL + 2 + tWR
+   * - rp, rtp
+     - 6 each
+     - tRP, tRTP
+   * - act_window
+     - 8
+     - max(tFAW, tRCD, tRRD_S, tRRD_L)
+   * - rcd_less1
+     - 8
+     - tRCD - 1, at least 0
+   * - ccd_any
+     - 8
+     - max(tCCD_S, tCCD_L)
+   * - wtr_s, wtr_l
+     - 9 each
+     - WL + 2 + tWTR_S, WL + 2 + tWTR_L
+   * - wtr_any
+     - 9
+     - max(wtr_s, wtr_l)
+   * - wtr_s_soon, wtr_l_soon, wtr_any_soon
+     - 9 each
+     - the three above less 2, at least 0
+   * - rtw_soon
+     - 8
+     - tRTW - 2, at least 0
+   * - refpb_hold
+     - 10
+     - max(tRFCpb, tRREFD)
+   * - refpb_gap
+     - 10
+     - refpb_hold - tRREFD
+   * - age_tick
+     - 1
+     - see Age cap
+   * - recovered
+     - 1
+     - see Reset recovery
+
+The PCs still take tCCD_S, tCCD_L, tRRD_S, tRRD_L, tRTW and tRFCab as they are. The "soon" values
+remove the adders of the two-cycles-ahead turnaround check. The values are static while any PHY is
+ready, because the timing registers are locked then. The logic that computes them, the age-cap
+counter and the recovery counter sit once in the register block, outside this budget. Each stack's
+tick unit also sends ``pace_last``, 12 bits, equal to REF_TREFI / 16 - 1, or REF_TREFI / 32 - 1 while
+the stack is hot (shifts only).
+
+Refresh pacing
+~~~~~~~~~~~~~~
+
+The common tick still adds one owed refresh to every bank. What changes is when the slice may spend
+it. With the present slice every bank owes one just after a tick, so banks with no queued request get
+REFpb back to back at tRREFD, and about 60 cycles later 15 of 16 banks are refreshing in every PC. The present
+``refpb_spaced`` rule spaces only pull-ins, and only while requests are queued, so it does not cover
+this case. It is removed with the REFpb age counter.
+
+* Each slice has a pace counter (``pace_q``, 12 bits) that counts down to 0, reloads ``pace_last``
+  and adds one pace credit (2 bits, at most 2).
+* Every unforced REFpb, pull-ins included, takes a credit, whether or not requests are queued. The
+  slice's own PRE of an idle bank also waits for a credit, so it never closes a bank it cannot
+  refresh. PREA and REFab on the forced path ignore pacing.
+* ``pace_q`` resets to 3 x the PC's index in the block (a parameter of the instance), so the PCs of a
+  stack start in different phases. The counters all reload the same period, so the offsets hold.
+
+REF_TREFI / 16 rounds down, so a slice gets at least 16 credits per refresh interval (97 cycles at the
+reset value, 48 hot). A bank that is postponed because it is busy catches up from credits that other
+banks do not need, and the forced REFab still bounds every bank.
+
+Reset recovery
+~~~~~~~~~~~~~~
+
+A block reset does not reset the HBM, so a bank may still be open, inside tRAS or tWR, or inside
+tRFCpb or tRFCab. The timing registers are back at their reset values, so the values in force before
+the reset are unknown.
+
+* The register block counts 1,024 cycles after reset and then raises ``recovered``. That covers the
+  largest programmable tRFCab and tRFCpb (1,023) and every 8-bit spacing.
+* Each PC resets ``bank_open_q`` to all ones, ``bank_wait_q`` to zero and ``recover_q`` to one.
+  While ``recover_q`` is set, the refresh slice blocks the queue (``ref_block``) and requests nothing.
+* Once ``recovered`` is high, the slice requests PREA with the forced path's ready rule. The PREA
+  closes every bank, loads tRP and clears ``recover_q``. The first ACT or refresh follows it.
+* Enqueues are accepted during recovery. Refresh credits start at zero.
+
+The interface specification must change with this. Its reset rule has the testbench reset its HBM
+models with the block, and the HBM command model must instead keep its state across a block reset.
+The slice cannot know the DRAM's refresh debt across a reset, and the specification must say how much
+postponement a reset may add.
+
+Calibration
+~~~~~~~~~~~
+
+Every figure was measured on a prototype with the mapping steps of ``syn/synth_unit.sh`` (speed
+script, 2,500 ps, one tie cell). The prototypes are not kept in the repository. The timing and the
+queue and selection prototypes were written for their cell counts and were not simulated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - prototype
+     - cells
+     - per unit
+   * - 16 x 34 storage, enable multiplexer, no reset
+     - 1,856
+     - 3.41 per bit
+   * - 16 x 34 storage, ICG per entry, no reset
+     - 578
+     - 1.06 per bit
+   * - 16 x 8 storage, reset, enable multiplexer
+     - 569
+     - 4.45 per bit
+   * - 16 x 8 storage, reset, ICG per entry
+     - 291
+     - 2.27 per bit
+   * - 16 compares of 19 bits
+     - 422
+     - 26 per entry
+   * - 16 compares of 19 bits with a 4-bit column compare
+     - 571
+     - 36 per entry
+   * - 16 compares of 4 bits
+     - 88
+     - 5.5 per entry
+   * - 16 selects of one bank bit, binary bank
+     - 448
+     - 28 per entry
+   * - the same for two vectors
+     - 922
+     - 58 per entry
+   * - 16 selects of one bank bit, stored one-hot bank
+     - 176
+     - 11 per entry
+   * - 34-bit one-hot multiplexer of 16
+     - 388
+     - 11.4 per bit
+   * - hbc_age_matrix, N = 16, NUM_REQ = 2
+     - 787
+     -
+   * - hbc_age_matrix, N = 16, NUM_REQ = 1
+     - 559
+     -
+   * - timing with derived inputs, 6-bit bank counters, two refresh timers
+     - 2,480
+     -
+   * - the same with 3-bit bank counters
+     - 2,105
+     - 7.8 per bank and counter bit
+   * - the same as the first, with the "soon" values
+     - 2,232
+     -
+   * - the "soon" prototype with 3-bit bank counters
+     - 1,973
+     - 5.4 per bank and counter bit
+   * - the "soon" prototype without the per-bank tRCD check
+     - 2,037
+     -
+   * - the "soon" prototype without the column history checks
+     - 1,921
+     -
+   * - the "soon" prototype with a due time per bank against a free-running count, gated
+     - 2,439
+     - rejected
+   * - present hbc_pc_sched, timing and refresh as black boxes
+     - 7,507
+     -
+   * - queue and selection prototype of this structure, same black boxes
+     - 5,470
+     - 928 plain and 331 reset flops
+
+Two facts drive most of the budget. ASAP7 has only DFFASRHQNx1 for an asynchronous reset, and its QN
+output costs an inverter, so a reset flop is 2 cells before any logic. A flop with an enable costs a
+multiplexer as well, which a clock gate removes for a whole entry.
+
+Gap and open decisions
+~~~~~~~~~~~~~~~~~~~~~~
+
+The estimate is 3,105 cells over the allocation and 2,505 over the requirement. Against the present
+11,759 (same mapping), the queue and selection drop from 7,507 to 5,470 and the timing unit from 3,374
+to 2,232. Further levers that we have estimated but not measured:
+
+* Limit every shared spacing to 6 bits as well, so the history ages shrink to 6 bits (about 150).
+* Gate the 16 per-bank refresh counters of the slice, each of which has its own enable (about 100).
+* Extend the activate window to cover tRAS and tRC - tRP, so the per-bank counters need only tRP,
+  WL + 2 + tWR and tRTP in 4 bits (about 250). This caps ACTs at 4 per 14 cycles at the test values,
+  against about 0.13 per cycle needed, and limits TIM_WR to 9.
+
+Together these reach about 8,000. The largest lines that remain are the per-bank and shared timing
+(2,230 measured as one prototype), queue storage and the enqueue compare. We read them as the cost of
+16 fully associative entries with per-entry bank readiness, so closing the gap needs a choice on
+structure rather than on mapping. The riskiest single line is the pick multiplexer. It is driven by
+the pick vector, the latest signal of stage 2, and the speed script upsizes and buffers such paths,
+which the figure measured alone does not show. If it grows, column and tag can be driven a cycle later from
+a registered one-hot pick, which leaves those output bits unregistered. The slot is still intact
+then, because a freed slot is written at the earliest at the end of the next cycle.
