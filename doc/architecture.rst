@@ -253,7 +253,7 @@ allocation of 5,400 cells so that there is margin. Every feature stays: the 16-e
 matrix, row-hit-first two-stage selection with an age cap, shared bank and bank-group checks,
 read/write batching and the whole refresh slice, with REFpb pacing and reset recovery added.
 
-Our calibrated estimate for the structure below is 8,505 cells, so the structure does not yet meet
+Our calibrated estimate for the structure below is 8,309 cells, so the structure does not yet meet
 the allocation, nor the requirement. The gap and the decisions it needs are at the end of this
 section. The estimates are not measurements of the redesign, which is not written yet. The
 "measured" column is filled from ``make synth-pc`` once it is.
@@ -370,8 +370,8 @@ between the per-bank and shared lines by ablation.
      -
    * - refresh slice
      - 93
-     - 801
-     - hbc_refresh (723, measured), scan-bank compare moved in (88, measured), spacing rule removed
+     - 605
+     - hbc_refresh with the per-bank refresh counters gated (527, measured), scan-bank compare moved in (88, measured), spacing rule removed
      -
    * - refresh pacing
      - 14
@@ -390,7 +390,7 @@ between the per-bank and shared lines by ablation.
      -
    * - total
      - 1,603
-     - 8,505
+     - 8,309
      -
      -
 
@@ -439,9 +439,13 @@ binary bank stays because a 4-bit compare is cheaper than a one-hot one.
 Every entry also has seven reset flops that are updated often and are not gated: valid, hit, wait,
 tail (youngest of its line), link_valid, seen and aged.
 
+The refresh slice's 16 per-bank refresh counters (``paid_q``, 5 bits each) change only on a REFpb to
+their bank, so each bank gets a clock gate as well, with the enable ``issue_refpb && (scan_q == b)``.
+These flops stay reset.
+
 The clock gate is a wrapper in ``rtl/prim`` around ICGx1_ASAP7_75t_R, with a behavioural latch and
 AND model for simulation. The platform lists ICG* as DONT_USE, so the mapper never picks the cell and
-the wrapper instantiates it. The layout must build the clock tree through the 16 gates and meet hold
+the wrapper instantiates it. The layout must build the clock tree through the 32 gates and meet hold
 at the fast corner. The entry state, per-bank state and everything else stay on the ungated clock.
 
 Row links
@@ -713,6 +717,9 @@ queue and selection prototypes were written for their cell counts and were not s
    * - the "soon" prototype with a due time per bank against a free-running count, gated
      - 2,439
      - rejected
+   * - hbc_refresh with a clock gate per bank counter
+     - 527
+     -
    * - present hbc_pc_sched, timing and refresh as black boxes
      - 7,507
      -
@@ -727,21 +734,23 @@ multiplexer as well, which a clock gate removes for a whole entry.
 Gap and open decisions
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The estimate is 3,105 cells over the allocation and 2,505 over the requirement. Against the present
-11,759 (same mapping), the queue and selection drop from 7,507 to 5,470 and the timing unit from 3,374
-to 2,232. Further levers that we have estimated but not measured:
+The estimate is 2,909 cells over the allocation and 2,309 over the requirement. Against the present
+11,759 (same mapping), the queue and selection drop from 7,507 to 5,470, the timing unit from 3,374
+to 2,232 and the refresh slice from 723 to 527. With the timing and refresh units as black boxes, the
+queue and selection prototype has a worst setup slack of +1,072 ps at the slow corner, against
++988 ps for the present RTL in the same setup. Paths through the black boxes are not timed there.
 
-* Limit every shared spacing to 6 bits as well, so the history ages shrink to 6 bits (about 150).
-* Gate the 16 per-bank refresh counters of the slice, each of which has its own enable (about 100).
-* Extend the activate window to cover tRAS and tRC - tRP, so the per-bank counters need only tRP,
-  WL + 2 + tWR and tRTP in 4 bits (about 250). This caps ACTs at 4 per 14 cycles at the test values,
-  against about 0.13 per cycle needed, and limits TIM_WR to 9.
+Limiting every shared spacing to 6 bits as well, so that the history ages shrink to 6 bits, would save
+about 150 more (estimated). We also looked at moving tRAS and tRC - tRP into the activate history so
+that the per-bank counters shrink to 4 bits. It needs a second per-bank history check like the tRCD
+one (195, measured), so it saves little, and we do not propose it.
 
-Together these reach about 8,000. The largest lines that remain are the per-bank and shared timing
-(2,230 measured as one prototype), queue storage and the enqueue compare. We read them as the cost of
-16 fully associative entries with per-entry bank readiness, so closing the gap needs a choice on
-structure rather than on mapping. The riskiest single line is the pick multiplexer. It is driven by
-the pick vector, the latest signal of stage 2, and the speed script upsizes and buffers such paths,
-which the figure measured alone does not show. If it grows, column and tag can be driven a cycle later from
-a registered one-hot pick, which leaves those output bits unregistered. The slot is still intact
-then, because a freed slot is written at the earliest at the end of the next cycle.
+That leaves about 8,150. The largest lines are the per-bank and shared timing (2,232 measured as one
+prototype), queue storage, the enqueue compare and the glue between the queue parts. They are the cost
+of 16 fully associative entries with per-entry bank readiness, so closing the gap needs a decision on
+structure rather than on mapping, and we do not have one that keeps every feature.
+
+The riskiest line is the per-bank and shared timing. It is the largest, it is measured only as a
+prototype that has not been simulated, and its split between the two lines rests on ablation. The
+row links carry the largest functional risk, because a wrong link sets a hit on the wrong row. The
+checker property above must be in place before the queue is rebuilt.
