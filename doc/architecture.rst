@@ -253,10 +253,10 @@ allocation of 5,400 cells so that there is margin. Every feature stays: the 16-e
 matrix, row-hit-first two-stage selection with an age cap, shared bank and bank-group checks,
 read/write batching and the whole refresh slice, with REFpb pacing and reset recovery added.
 
-Our calibrated estimate for the structure below is 8,309 cells, so the structure does not yet meet
-the allocation, nor the requirement. The gap and the decisions it needs are at the end of this
-section. The estimates are not measurements of the redesign, which is not written yet. The
-"measured" column is filled from ``make synth-pc`` once it is.
+Our calibrated estimate for the structure below is 7,804 cells with the cuts we adopted, so the
+structure meets neither the allocation nor the requirement. The reasons are at the end of this
+section. The "measured" column is filled from ``make synth-pc`` and from the parts synthesized alone
+once the redesign is written.
 
 Where the cells are today
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -288,12 +288,33 @@ Budget
 ~~~~~~
 
 Flop counts are exact for the structure described below. Cells are estimates built from the
-calibration figures further down, and the basis column says which ones. Two prototypes were also
-mapped whole. The queue and selection prototype (every line from queue storage to command registers,
-with the timing and refresh units as black boxes, and the scan-bank compare) maps to 5,470 cells,
-which is 632 more than its lines add up to. That difference is fan-out buffering and glue between the
-parts, and it is carried as its own line. The timing prototype maps to 2,232 cells and is split
-between the per-bank and shared lines by ablation.
+calibration figures further down, checked line by line by a second mapping of the same prototypes,
+and the basis column says which ones. Where the two mappings differed we carry the higher figure.
+Two prototypes were also mapped whole. The queue and selection prototype (every line from queue
+storage to command registers, with the timing and refresh units as black boxes, and the scan-bank
+compare) maps to 5,470 cells, which is 632 more than its lines add up to. That difference is fan-out
+buffering and glue between the parts, and it is carried as its own line. The timing prototype maps
+to 2,232 cells.
+
+We adopted five cuts that keep every feature:
+
+* The bank is stored as a 4-bit one-hot group and a 4-bit one-hot bank within the group, so a
+  bank-ready select is an AND of a group term and a bank term (138 fewer cells, measured).
+* tRCD is a pending bit per bank, set by ACT and cleared when an activate history age equals
+  max(tRCD - 1, 2). ACTs are at least one cycle apart, so at most one bank clears per cycle (53 fewer,
+  measured).
+* Every shared spacing is limited to 6 bits, so the history ages shrink to 6 bits (150 fewer,
+  estimated).
+* The one-hot pick is registered, and column, tag and row are read from the picked entry after that
+  register. Only bank and direction stay on the late pick vector (100 fewer, estimated from the
+  range of 80 to 120).
+* One pace counter per stack sits in the tick unit, and each PC takes a credit pulse at its own
+  phase (60 fewer, estimated).
+
+Two further cuts (age-matrix pair bits and entry state without reset, about 190 together) are not
+used, because control state is reset. Per-bank wait counters in units of 4 cycles (142 fewer,
+measured) cost up to 7 cycles on every tRP, tRAS or tWR wait, so they are adopted only if the
+bandwidth and latency targets still hold once the rest is built.
 
 .. list-table::
    :header-rows: 1
@@ -304,13 +325,13 @@ between the per-bank and shared lines by ablation.
      - basis
      - measured
    * - queue storage
-     - 928
-     - 990
-     - 58 gated bits per entry without reset at the measured 1.06 cells per bit, one ICG per entry
+     - 800
+     - 852
+     - 50 gated bits per entry without reset at the measured 1.06 cells per bit, one ICG per entry, with the 8-bit bank code
      -
    * - entry state
      - 80
-     - 400
+     - 390
      - valid, hit, wait, tail and link_valid, 2 cells per reset flop (measured) and about 3 for the next state (estimated)
      -
    * - enqueue compare and hit inheritance
@@ -326,22 +347,22 @@ between the per-bank and shared lines by ablation.
    * - stage-1 candidates
      - 40
      - 570
-     - two bank-ready selects from the stored one-hot bank (176 each, measured), 40 reset flops, per-entry terms (estimated)
+     - two bank-ready selects (176 each, measured), 40 reset flops, per-entry terms (estimated)
      -
    * - stage-2 eligibility
      - 0
      - 370
      - row and column bank masks (88 each, measured), group selects, aged scope and pick request (estimated)
      -
-   * - stage-2 pick multiplexer
-     - 0
-     - 500
-     - 34-bit one-hot multiplexer of 16 (388 alone, measured) plus fan-out on the late pick vector (estimated)
+   * - stage-2 pick and command registers
+     - 33
+     - 505
+     - 5-bit late multiplexer and 29-bit multiplexer after the 16-bit pick register, 17 reset flops, row command multiplexer (605 before the cut, less 100 estimated)
      -
    * - age matrix, one request vector
      - 120
-     - 560
-     - hbc_age_matrix with NUM_REQ = 1 (559, measured)
+     - 576
+     - hbc_age_matrix with NUM_REQ = 1 (559 and 576 in the two mappings)
      -
    * - age cap
      - 32
@@ -349,34 +370,29 @@ between the per-bank and shared lines by ablation.
      - seen and aged bits per entry, three 16-input reductions (estimated)
      -
    * - per-bank state
-     - 112
-     - 960
-     - share of the timing prototype. Counters at 5.4 cells per bank and bit and the per-bank tRCD check (195) by ablation (measured), open bits and readiness (estimated)
+     - 128
+     - 1,167
+     - 16 counters of 6 bits with open bits and their loads (934, measured), tRCD pending bits (142, measured as the 195 check less 53), readiness (60 to 90, estimated)
      -
    * - shared timing and refresh timers
-     - 123
-     - 1,272
-     - timing prototype (2,232, measured) less the per-bank line. The column history checks alone are 311 by ablation
+     - 103
+     - 862
+     - timing prototype (2,232, measured) less the per-bank share before the tRCD cut (1,220), less 150 for 6-bit ages
      -
    * - batching
      - 10
      - 120
      - present logic, watermark compares and write counter (estimated)
      -
-   * - command registers
-     - 46
-     - 110
-     - 17 reset and 29 plain flops, row command multiplexer (estimated)
-     -
    * - refresh slice
      - 93
-     - 605
+     - 595
      - hbc_refresh with the per-bank refresh counters gated (527, measured), scan-bank compare moved in (88, measured), spacing rule removed
      -
    * - refresh pacing
-     - 14
-     - 75
-     - 12-bit pace counter and 2-bit credit (estimated)
+     - 2
+     - 20
+     - 2-bit credit and the phase pulse from the tick unit (estimated)
      -
    * - reset recovery
      - 1
@@ -389,8 +405,8 @@ between the per-bank and shared lines by ablation.
      - queue and selection prototype (5,470, measured) less the sum of its lines
      -
    * - total
-     - 1,603
-     - 8,309
+     - 1,446
+     - 7,804
      -
      -
 
@@ -734,23 +750,25 @@ multiplexer as well, which a clock gate removes for a whole entry.
 Gap and open decisions
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The estimate is 2,909 cells over the allocation and 2,309 over the requirement. Against the present
-11,759 (same mapping), the queue and selection drop from 7,507 to 5,470, the timing unit from 3,374
-to 2,232 and the refresh slice from 723 to 527. With the timing and refresh units as black boxes, the
-queue and selection prototype has a worst setup slack of +1,072 ps at the slow corner, against
-+988 ps for the present RTL in the same setup. Paths through the black boxes are not timed there.
+The estimate is 2,404 cells over the allocation and 1,804 over the requirement. Against the present
+11,759 (same mapping), the queue and selection drop from 7,507 to about 5,300, the timing unit from
+3,374 to about 2,030 and the refresh slice from 723 to about 630.
 
-Limiting every shared spacing to 6 bits as well, so that the history ages shrink to 6 bits, would save
-about 150 more (estimated). We also looked at moving tRAS and tRC - tRP into the activate history so
-that the per-bank counters shrink to 4 bits. It needs a second per-bank history check like the tRCD
-one (195, measured), so it saves little, and we do not propose it.
+The 6,000-cell requirement cannot be met with this structure while every feature and the house rules
+are kept. Even with the two cuts that drop resets, the estimate is about 7,600. The largest lines are
+the per-bank and shared timing, queue storage, the enqueue compare and the glue between the queue
+parts. They are the cost of 16 fully associative entries with per-entry bank readiness, so closing
+the gap needs a decision on structure or features rather than on mapping. We measured and rejected
+the following, because each cost more or dropped a feature:
 
-That leaves about 8,150. The largest lines are the per-bank and shared timing (2,232 measured as one
-prototype), queue storage, the enqueue compare and the glue between the queue parts. They are the cost
-of 16 fully associative entries with per-entry bank readiness, so closing the gap needs a decision on
-structure rather than on mapping, and we do not have one that keeps every feature.
+* a shared pool of 6 or 8 timers in place of the per-bank counters (1,083 and 1,325 against 934)
+* the larger of each short and long spacing pair, which removes the bank-group checks
+* one counter per bank group
+* a partial 10-bit row compare with an exact confirm
+* dropping the line wait index
+* tag and row in a register-file macro, which meets the count but not the intent of the area target
 
-The riskiest line is the per-bank and shared timing. It is the largest, it is measured only as a
-prototype that has not been simulated, and its split between the two lines rests on ablation. The
-row links carry the largest functional risk, because a wrong link sets a hit on the wrong row. The
-checker property above must be in place before the queue is rebuilt.
+The riskiest line is the per-bank and shared timing. It is the largest and was measured only as a
+prototype that was not simulated. The row links carry the largest functional risk, because a wrong
+link sets a hit on the wrong row, and the checker property above must be in place before the queue is
+rebuilt.
