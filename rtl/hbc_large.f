@@ -8,8 +8,10 @@ rtl/prim/hbc_sync.sv
 rtl/prim/hbc_fifo.sv
 rtl/prim/hbc_rr_arb.sv
 rtl/prim/hbc_age_matrix.sv
+rtl/prim/hbc_gated_reg.sv
 rtl/hbc_refresh.sv
 rtl/hbc_refresh_tick.sv
+rtl/hbc_sched_derive.sv
 rtl/hbc_pc_sched_timing.sv
 rtl/hbc_pc_sched.sv
 rtl/hbc_ingress_dec.sv

@@ -12,6 +12,8 @@ lint_off -rule SYNCASYNCNET -file "*/hbc_rst_sync.sv"
 // Units receive whole configuration structs and read only the fields that concern them.
 lint_off -rule UNUSEDSIGNAL -file "*/hbc_refresh_tick.sv" -match "*cfg_refresh*"
 lint_off -rule UNUSEDSIGNAL -file "*/hbc_pc_sched.sv" -match "*cfg_refresh*"
+lint_off -rule UNUSEDSIGNAL -file "*/hbc_pc_sched.sv" -match "*cfg_sched*"
+lint_off -rule UNUSEDSIGNAL -file "*/hbc_sched_derive.sv" -match "*cfg_sched*"
 lint_off -rule UNUSEDSIGNAL -file "*/hbc_rebalancer.sv" -match "*cfg_rebal*"
 
 // The migration pipeline only carries lines of the region being migrated, which is never disabled
@@ -20,3 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/hbc_top.sv" -match "*map_err_*"
 
 // Reserved bits of the APB write data carry no field.
 lint_off -rule UNUSEDSIGNAL -file "*/hbc_regs.sv" -match "*apb_pwdata*"
+
+// A gated register built without reset leaves its reset input unconnected inside.
+lint_off -rule UNUSEDSIGNAL -file "*/hbc_gated_reg.sv" -match "*rst_n*"

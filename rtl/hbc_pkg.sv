@@ -125,6 +125,22 @@ package hbc_pkg;
     logic [QTAG_W-1:0] tag;
   } hbc_pc_req_t;
 
+  // Queue entry of a PC scheduler, written only at enqueue.
+  localparam int unsigned NUM_GROUPS      = 1 << BG_W;
+  localparam int unsigned BANKS_PER_GROUP = NUM_BANKS / NUM_GROUPS;
+
+  typedef struct packed {
+    logic                       is_write;
+    logic [BANK_W-1:0]          bank;
+    logic [NUM_GROUPS-1:0]      group_onehot;
+    logic [BANKS_PER_GROUP-1:0] member_onehot;  // bank within its group
+    logic [ROW_W-1:0]           row;
+    logic [COL_W-1:0]           col;
+    logic [QTAG_W-1:0]          tag;
+    logic [QIDX_W-1:0]          wait_idx;       // older entry of the same line
+    logic [QIDX_W-1:0]          link_idx;       // root entry of the same row
+  } hbc_sched_entry_t;
+
   typedef struct packed {
     logic [DEST_W-1:0] dest;
     logic [TAG_W-1:0]  index;
@@ -155,6 +171,36 @@ package hbc_pkg;
     logic [9:0] rfcab;
     logic [7:0] rrefd;
   } hbc_timing_t;
+
+  // Spacings derived once from the timing registers for every PC scheduler.
+  localparam int unsigned SPACE_W = 6;
+  localparam int unsigned RFC_W   = 10;
+
+  typedef struct packed {
+    logic [SPACE_W-1:0] act_pre;       // max(tRAS, tRC - tRP, tRCD)
+    logic [SPACE_W-1:0] wr_pre;        // WL + 2 + tWR
+    logic [SPACE_W-1:0] rp;
+    logic [SPACE_W-1:0] rtp;
+    logic [SPACE_W-1:0] act_window;    // max(tFAW, tRCD, tRRD_S, tRRD_L)
+    logic               rcd_pending;   // tRCD above 3
+    logic [SPACE_W-1:0] rcd_clear;     // tRCD - 2
+    logic [SPACE_W-1:0] rrd_s;
+    logic [SPACE_W-1:0] rrd_l;
+    logic [SPACE_W-1:0] ccd_s;
+    logic [SPACE_W-1:0] ccd_l;
+    logic [SPACE_W-1:0] ccd_any;
+    logic [SPACE_W-1:0] wtr_s;         // WL + 2 + tWTR_S
+    logic [SPACE_W-1:0] wtr_l;
+    logic [SPACE_W-1:0] wtr_any;
+    logic [SPACE_W-1:0] wtr_s_soon;    // less 2, at least 0
+    logic [SPACE_W-1:0] wtr_l_soon;
+    logic [SPACE_W-1:0] wtr_any_soon;
+    logic [SPACE_W-1:0] rtw;
+    logic [SPACE_W-1:0] rtw_soon;
+    logic [RFC_W-1:0]   refpb_hold;    // max(tRFCpb, tRREFD)
+    logic [RFC_W-1:0]   refpb_gap;     // refpb_hold - tRREFD + 2
+    logic [RFC_W-1:0]   rfcab;
+  } hbc_sched_timing_t;
 
   typedef struct packed {
     logic        enable;

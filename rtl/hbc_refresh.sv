@@ -8,55 +8,59 @@ module hbc_refresh
     input  logic        [          3:0] postpone_limit,
     input  logic        [          3:0] pullin_limit,
     input  logic                        ref_tick,
+    input  logic                        ref_pace,        // one unforced REFpb may follow
+    input  logic                        recovered,       // reset recovery time is over
     input  logic                        scan_busy,       // a request to scan_bank is queued
-    input  logic                        queue_idle,      // no request queued or arriving
     input  logic        [NUM_BANKS-1:0] bank_open,
     input  logic        [NUM_BANKS-1:0] bank_row_ready,
     input  logic                        refpb_ready,
-    input  logic                        refpb_spaced,    // half tRFCpb since the last REFpb
     input  logic                        prea_ready,
     input  logic                        refab_ready,
     input  logic                        ref_issue,       // the request below went out
     output logic        [   BANK_W-1:0] scan_bank,
     output logic                        ref_valid,
     output hbc_row_op_e                 ref_op,
-    output logic                        ref_block        // forced refresh in progress
+    output logic                        ref_block        // forced refresh or recovery in progress
 );
 
   localparam int unsigned OWED_W = 5;
   localparam int unsigned CMP_W = OWED_W + 1;
   localparam logic [1:0] TICK_GUARD = 2'd3;
+  localparam logic [1:0] PACE_MAX = 2'd2;
 
   logic        [OWED_W-1:0] owed_base_q;  // ticks less REFabs
   logic        [OWED_W-1:0] paid_q                            [NUM_BANKS];  // REFpb per bank
   logic        [BANK_W-1:0] scan_q;
   logic                     force_q;
   logic                     armed_q;
+  logic                     recover_q;
   logic        [       1:0] since_tick_q;
+  logic        [       1:0] pace_credit_q;
   logic signed [ CMP_W-1:0] scan_owed;
   logic signed [ CMP_W-1:0] pullin_floor;
   logic signed [ CMP_W-1:0] postpone_ceiling;
   logic                     scan_over;
-  logic                     scan_ahead;
+  logic                     scan_light;
   logic                     scan_eligible;
   logic                     issue_refpb;
   logic                     issue_refab;
+  logic                     issue_prea;
 
   assign scan_bank = scan_q;
 
   // SCAN OF ONE BANK PER CYCLE
   // Pull-in stops one short of the limit, so a forced REFab never pushes a bank past it.
-  // While requests are queued, a bank that owes nothing is refreshed only half a
-  // tRFCpb after the last REFpb. The refreshes after a tick then spread over the
-  // interval instead of taking most banks of a busy PC at once.
+  // A bank that owes one refresh or less leaves one pace credit in reserve, so a postponed bank
+  // that turns idle can be refreshed at once.
   // A bank owes the shared count less its own REFpbs, modulo 2^OWED_W.
   assign scan_owed = CMP_W'($signed(owed_base_q - paid_q[scan_q]));
   assign pullin_floor = CMP_W'(signed'(2)) - signed'(CMP_W'(pullin_limit));
   assign postpone_ceiling = signed'(CMP_W'(postpone_limit));
   assign scan_over = (scan_owed >= postpone_ceiling);
-  assign scan_ahead = (scan_owed <= CMP_W'(signed'(0)));
-  assign scan_eligible    = ref_enable && !force_q && !scan_busy && (scan_owed >= pullin_floor)
-                         && (refpb_spaced || !scan_ahead || queue_idle);
+  assign scan_light = (scan_owed <= CMP_W'(signed'(1)));
+  assign scan_eligible = ref_enable && !force_q && !recover_q && !scan_busy
+                      && (scan_owed >= pullin_floor)
+                      && (scan_light ? (pace_credit_q == PACE_MAX) : (pace_credit_q != '0));
 
   // The pointer stays only on a request that did not go out.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -70,20 +74,42 @@ module hbc_refresh
   // CREDIT COUNTERS
   assign issue_refpb = ref_issue && (ref_op == ROW_REFPB);
   assign issue_refab = ref_issue && (ref_op == ROW_REFAB);
+  assign issue_prea  = ref_issue && (ref_op == ROW_PREA);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_base_q <= '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        paid_q[b] <= '0;
+    end else if (ref_tick != issue_refab) begin
+      owed_base_q <= ref_tick ? owed_base_q + 1'b1 : owed_base_q - 1'b1;
+    end
+  end
+
+  // Each bank counter changes only on a REFpb to its bank, so it sits behind its own clock gate.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_paid
+    hbc_gated_reg #(
+        .WIDTH(OWED_W),
+        .RESET(1'b1)
+    ) u_paid (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(issue_refpb && (scan_q == BANK_W'(b))),
+        .d     (paid_q[b] + 1'b1),
+        .q     (paid_q[b])
+    );
+  end
+
+  // PACING
+  // Every unforced REFpb, pull-ins included, spends one credit, so the banks that owe a refresh
+  // after a tick are not all refreshed together.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_credit_q <= '0;
+    end else if (ref_pace && !issue_refpb) begin
+      if (pace_credit_q != PACE_MAX) begin
+        pace_credit_q <= pace_credit_q + 2'd1;
       end
-    end else begin
-      if (ref_tick != issue_refab) begin
-        owed_base_q <= ref_tick ? owed_base_q + 1'b1 : owed_base_q - 1'b1;
-      end
-      if (issue_refpb) begin
-        paid_q[scan_q] <= paid_q[scan_q] + 1'b1;
-      end
+    end else if (!ref_pace && issue_refpb) begin
+      pace_credit_q <= pace_credit_q - 2'd1;
     end
   end
 
@@ -116,13 +142,26 @@ module hbc_refresh
     end
   end
 
-  assign ref_block = force_q;
+  // RESET RECOVERY
+  // The HBM keeps its banks across a block reset, so one PREA closes them before anything else.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recover_q <= 1'b1;
+    end else if (issue_prea) begin
+      recover_q <= 1'b0;
+    end
+  end
+
+  assign ref_block = force_q || recover_q;
 
   // REQUEST
   always_comb begin
     ref_valid = 1'b0;
     ref_op    = ROW_REFPB;
-    if (force_q && ref_enable) begin
+    if (recover_q) begin
+      ref_op    = ROW_PREA;
+      ref_valid = recovered && prea_ready;
+    end else if (force_q && ref_enable) begin
       if (bank_open != '0) begin
         ref_op    = ROW_PREA;
         ref_valid = prea_ready;

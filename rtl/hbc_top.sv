@@ -172,6 +172,7 @@ module hbc_top
   logic          [NUM_STACKS-1:0][PCS_PER_STACK-1:0]     sched_evt_refpb;
   logic          [NUM_STACKS-1:0][PCS_PER_STACK-1:0]     sched_evt_refab;
   logic          [NUM_STACKS-1:0]                        tick_sched_tick;
+  logic          [NUM_STACKS-1:0][PCS_PER_STACK-1:0]     tick_sched_pace;
 
   // RETURN PATH
   logic          [TOTAL_LANES-1:0][NUM_DEST-1:0]         lane_ret_avail;
@@ -236,6 +237,22 @@ module hbc_top
     .evt_refpb       (sched_evt_refpb),
     .evt_refab       (sched_evt_refab),
     .irq             (irq)
+  );
+
+  // SCHEDULER SPACINGS, AGE TICK AND RESET RECOVERY
+  hbc_sched_timing_t                 sched_timing;
+  logic                              sched_age_tick;
+  logic              [NUM_STACKS-1:0] sched_recovered;
+
+  hbc_sched_derive u_sched_derive (
+    .clk         (clk),
+    .rst_n       (rst_core_n),
+    .cfg_timing  (cfg_timing),
+    .cfg_sched   (cfg_sched),
+    .phy_ready   (hbm_phy_ready),
+    .sched_timing(sched_timing),
+    .age_tick    (sched_age_tick),
+    .recovered   (sched_recovered)
   );
 
   // REBALANCER
@@ -476,9 +493,10 @@ module hbc_top
       .clk        (clk),
       .rst_n      (rst_core_n),
       .cfg_refresh(cfg_refresh),
-      .phy_ready  (hbm_phy_ready[stack]),
+      .phy_ready  (hbm_phy_ready[stack] && sched_recovered[stack]),
       .hot        (rebal_hot[stack]),
-      .tick       (tick_sched_tick[stack])
+      .tick       (tick_sched_tick[stack]),
+      .pace       (tick_sched_pace[stack])
     );
 
     for (genvar pc = 0; pc < PCS_PER_STACK; pc++) begin : g_pc
@@ -487,11 +505,14 @@ module hbc_top
       hbc_pc_sched u_pc_sched (
         .clk           (clk),
         .rst_n         (rst_core_n),
-        .cfg_timing    (cfg_timing),
+        .sched_timing  (sched_timing),
         .cfg_sched     (cfg_sched),
         .cfg_refresh   (cfg_refresh),
+        .age_tick      (sched_age_tick),
+        .recovered     (sched_recovered[stack]),
         .phy_ready     (hbm_phy_ready[stack]),
         .ref_tick      (tick_sched_tick[stack]),
+        .ref_pace      (tick_sched_pace[stack][pc]),
         .enq_valid     (sched_enq_valid[stack][pc]),
         .enq_req       (sched_enq_req[stack][pc]),
         .credit        (sched_credit[stack][pc]),

@@ -1,11 +1,16 @@
 #!/usr/bin/env bash
 # Synthesizes one large-build pseudo-channel scheduler and times it at the slow corner.
+# A second argument names one of its parts (hbc_pc_sched_timing, hbc_refresh, hbc_age_matrix)
+# to synthesize alone with the same flow settings.
 set -euo pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
+part="${2:-hbc_pc_sched}"
 work="$repo/build/pc_sched/orfs"
+[ "$part" = hbc_pc_sched ] || work="$repo/build/pc_sched/$part"
 config="$repo/syn/pc_sched/config.mk"
 flow="${FLOW_HOME:?FLOW_HOME is not set}"
+export DESIGN_NAME="$part"
 export TMPDIR=/tmp
 export TERM="${TERM:-xterm}"
 [ "$TERM" = dumb ] && export TERM=xterm
@@ -36,4 +41,4 @@ slack=$(awk '/^worst_setup_slack/ {print $2}' "$sta_log")
 [ -n "$cells" ] || { echo "synth_pc: no cell count in $stat"; exit 1; }
 [ -n "$slack" ] || { echo "synth_pc: no slack in $sta_log"; exit 1; }
 
-echo "synth_pc: cells=$cells worst_setup_slack_ps=$slack period_ps=2500 corner=WC"
+echo "synth_pc: top=$part cells=$cells worst_setup_slack_ps=$slack period_ps=2500 corner=WC"

@@ -35,8 +35,10 @@ files+=" $repo/syn/top/hbc_ram_1r1w_macro.sv $repo/syn/top/hbc_ram_macro.sv"
 # SYNTHESIS
 # The mapping script is the flow's own speed script, which buffers and sizes as it maps.
 printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > "$out/abc.constr"
+# The clock-gate wrapper instantiates the integrated clock gate, read here as a black box.
 yosys -l "$out/synth.log" -q -p "
-  read_slang --top $top $params $files
+  read_liberty -lib $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  read_slang -D HBC_ICG_CELL --top $top $params $files
   hierarchy -check -top $top
   synth -top $top
   dfflibmap $lib_args $dont_use

@@ -69,6 +69,10 @@ void HbmPcModel::reset() {
   last_pre_any_ = kNever;
   last_refpb_any_ = kNever;
   last_refab_ = kNever;
+  reset_controller();
+}
+
+void HbmPcModel::reset_controller() {
   col_row_ = -1;
 
   ticks_total_ = 0;
@@ -449,8 +453,9 @@ void HbmPcModel::check_bounds(int64_t t) {
 }
 
 // TICK AND HOT FLAG
-HbmTickModel::HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis)
-    : trefi_(trefi), hot_threshold_(hot_threshold), hysteresis_(hysteresis) {
+HbmTickModel::HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis,
+                           int recovery_cycles)
+    : trefi_(trefi), hot_threshold_(hot_threshold), hysteresis_(hysteresis), recovery_cycles_(recovery_cycles) {
   reset();
 }
 
@@ -458,12 +463,14 @@ void HbmTickModel::reset() {
   sync1_ = sync2_ = 0;
   hot_ = false;
   counter_ = 0;
+  ready_seen_ = 0;
 }
 
 bool HbmTickModel::edge(bool refresh_enable, bool phy_ready, uint8_t temperature) {
   bool tick = false;
   int period = hot_ ? (*trefi_ >> 1) : *trefi_;
-  if (!refresh_enable || !phy_ready) {
+  if (phy_ready && ready_seen_ <= recovery_cycles_) ready_seen_++;
+  if (!refresh_enable || !phy_ready || !recovered()) {
     counter_ = 0;
   } else if (counter_ == period - 1) {
     tick = true;

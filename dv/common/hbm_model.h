@@ -44,6 +44,10 @@ class HbmPcModel {
   // Banks closed, timing history and refresh credits cleared. Contents are kept.
   void reset();
 
+  // A block reset that leaves the DRAM running. Bank state and timing history are kept, and the
+  // refresh credits, data still due and counters are cleared.
+  void reset_controller();
+
   // One owed refresh for every bank. Call it after edge() of the tick cycle, so it counts from the
   // next edge on.
   void refresh_tick();
@@ -154,20 +158,27 @@ class HbmPcModel {
 // Tick counter and hot flag of one stack, computed from the temperature input as the RTL must.
 class HbmTickModel {
  public:
-  HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis);
+  // The counter is also held until recovery_cycles cycles with the PHY ready have passed since
+  // reset, as the block holds it during its reset recovery.
+  static const int kRecoveryCycles = 1024;
+  HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis,
+               int recovery_cycles = kRecoveryCycles);
   void reset();
   // Inputs of this cycle. Returns true in the cycle a tick fires.
   bool edge(bool refresh_enable, bool phy_ready, uint8_t temperature);
   bool hot() const { return hot_; }
   int counter() const { return counter_; }
+  bool recovered() const { return ready_seen_ > recovery_cycles_; }
 
  private:
   const int* trefi_;
   const int* hot_threshold_;
   const int* hysteresis_;
+  int recovery_cycles_;
   uint8_t sync1_, sync2_;
   bool hot_;
   int counter_;
+  int ready_seen_;
 };
 
 #endif

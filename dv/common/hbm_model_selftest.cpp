@@ -472,7 +472,7 @@ void tick_rules() {
   int trefi = 1560;
   int threshold = 192;
   int hysteresis = 16;
-  HbmTickModel tick(&trefi, &threshold, &hysteresis);
+  HbmTickModel tick(&trefi, &threshold, &hysteresis, 0);
 
   std::vector<int> fired;
   for (int c = 0; c < 4000; c++) {

@@ -20,9 +20,9 @@ VFLAGS := --cc --exe --build -j $(JOBS) -Wall -Wno-fatal --assert \
           --top-module hbc_pc_sched_tb -y $(SCHED_DIR) -y $(ROOT)/rtl/prim \
           -CFLAGS "-O1 -std=c++17 -I$(ROOT)/dv/common"
 
-.PHONY: all test test-large test-small selftest soak clean
+.PHONY: all test test-large test-small test-icg selftest soak clean
 
-all: $(OUT)/large/Vhbc_pc_sched_tb $(OUT)/small/Vhbc_pc_sched_tb $(OUT)/hbm_model_selftest
+all: $(OUT)/large/Vhbc_pc_sched_tb $(OUT)/small/Vhbc_pc_sched_tb $(OUT)/icg/Vhbc_pc_sched_tb $(OUT)/hbm_model_selftest
 
 $(OUT)/%/Vhbc_pc_sched_tb: $(TB_SV) $(TB_CPP) $(HEADERS) $(PRIMS) $(CHECKERS) $(wildcard $(SCHED_DIR)/*.sv)
 	rm -rf $(OUT)/$* && mkdir -p $(OUT)/$*
@@ -41,6 +41,16 @@ selftest: $(OUT)/hbm_model_selftest
 test-large: $(OUT)/large/Vhbc_pc_sched_tb
 	$(OUT)/large/Vhbc_pc_sched_tb --build=large $(ARGS)
 
+# The large build again with the gated registers clocked through a model of the PDK clock gate.
+$(OUT)/icg/Vhbc_pc_sched_tb: $(TB_SV) $(TB_CPP) $(HEADERS) $(PRIMS) $(CHECKERS) $(wildcard $(SCHED_DIR)/*.sv) $(ROOT)/dv/sched/icg_model.sv
+	rm -rf $(OUT)/icg && mkdir -p $(OUT)/icg
+	$(VERILATOR) $(VFLAGS) -DHBC_ICG_CELL --Mdir $(OUT)/icg -o Vhbc_pc_sched_tb $(WAIVERS) \
+	  $(ROOT)/rtl/cfg_large/hbc_cfg_pkg.sv $(ROOT)/rtl/hbc_pkg.sv $(PRIMS) $(ROOT)/dv/sched/icg_model.sv $(CHECKERS) \
+	  $(TB_SV) $(TB_CPP) > $(OUT)/icg/build.log 2>&1 || (tail -40 $(OUT)/icg/build.log; exit 1)
+
+test-icg: $(OUT)/icg/Vhbc_pc_sched_tb
+	$(OUT)/icg/Vhbc_pc_sched_tb --build=large-icg $(ARGS)
+
 test-small: $(OUT)/small/Vhbc_pc_sched_tb
 	$(OUT)/small/Vhbc_pc_sched_tb --build=small $(ARGS)
 
@@ -52,7 +62,8 @@ test: all
 	grep FAIL $(OUT)/selftest.log || true; \
 	$(OUT)/large/Vhbc_pc_sched_tb --build=large $(ARGS) | tee $(OUT)/large.log || status=1; \
 	$(OUT)/small/Vhbc_pc_sched_tb --build=small $(ARGS) | tee $(OUT)/small.log || status=1; \
-	tail -qn1 $(OUT)/selftest.log $(OUT)/large.log $(OUT)/small.log | \
+	$(OUT)/icg/Vhbc_pc_sched_tb --build=large-icg $(ARGS) | tee $(OUT)/icg.log || status=1; \
+	tail -qn1 $(OUT)/selftest.log $(OUT)/large.log $(OUT)/small.log $(OUT)/icg.log | \
 	  awk '{p += $$1; f += $$3} END {printf "%d passed, %d failed\n", p, f}'; \
 	exit $$status
 
@@ -65,4 +76,4 @@ soak: $(OUT)/large/Vhbc_pc_sched_tb $(OUT)/small/Vhbc_pc_sched_tb
 	! grep -q "^seed [0-9]*: FAIL" $(OUT)/soak.log
 
 clean:
-	rm -rf $(OUT)/large $(OUT)/small $(OUT)/hbm_model_selftest
+	rm -rf $(OUT)/large $(OUT)/small $(OUT)/icg $(OUT)/hbm_model_selftest

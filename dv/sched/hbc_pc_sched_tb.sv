@@ -32,6 +32,7 @@ module hbc_pc_sched_tb
   input  logic [3:0]        ref_pullin_limit,
   input  logic              phy_ready,
   input  logic              ref_tick,
+  input  logic              ref_pace,
   // QUEUE
   input  logic              enq_valid,
   input  logic              enq_is_write,
@@ -67,6 +68,9 @@ module hbc_pc_sched_tb
   hbc_sched_cfg_t   cfg_sched;
   hbc_refresh_cfg_t cfg_refresh;
   hbc_pc_req_t      enq_req;
+  hbc_sched_timing_t sched_timing;
+  logic             age_tick;
+  logic [NUM_STACKS-1:0] recovered;
   hbc_row_cmd_t     row_cmd;
   hbc_col_cmd_t     col_cmd;
 
@@ -106,15 +110,30 @@ module hbc_pc_sched_tb
     enq_req.tag      = enq_tag;
   end
 
+  // SHARED DERIVED VALUES
+  hbc_sched_derive u_derive (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_timing  (cfg_timing),
+    .cfg_sched   (cfg_sched),
+    .phy_ready   ({NUM_STACKS{phy_ready}}),
+    .sched_timing(sched_timing),
+    .age_tick    (age_tick),
+    .recovered   (recovered)
+  );
+
   // DEVICE UNDER TEST
   hbc_pc_sched u_sched (
     .clk           (clk),
     .rst_n         (rst_n),
-    .cfg_timing    (cfg_timing),
+    .sched_timing  (sched_timing),
     .cfg_sched     (cfg_sched),
     .cfg_refresh   (cfg_refresh),
+    .age_tick      (age_tick),
+    .recovered     (recovered[0]),
     .phy_ready     (phy_ready),
     .ref_tick      (ref_tick),
+    .ref_pace      (ref_pace),
     .enq_valid     (enq_valid),
     .enq_req       (enq_req),
     .credit        (credit),

@@ -22,6 +22,7 @@ const int kPoolDepth = 16;
 const int kPoolNearFull = 12;
 const int kReadIndexes = 128;
 const int kWatchdog = 3000;
+const int kRecoveryPreaSlack = 64;  // ready cycles after the recovery time by which the PREA must show
 
 uint64_t name_hash(const std::string& text) {
   uint64_t h = 1469598103934665603ull;
@@ -174,9 +175,10 @@ class Env {
     do_reset(6);
   }
 
-  // Asynchronous reset in the middle of a test: every queued request is lost.
+  // Asynchronous reset in the middle of a test: every queued request is lost, and the HBM keeps its
+  // banks and timing as they were.
   void reset_now(int cycles) {
-    do_reset(cycles);
+    do_reset(cycles, true);
     resets++;
   }
 
@@ -205,6 +207,7 @@ class Env {
                   phy);
     }
     if ((out_row.valid || out_col.valid) && !phy_prev_) fail("command issued after a cycle with phy_ready low");
+    check_recovery(n, phy);
     if (out_col.valid && !out_col.write && !rd_grant_prev_) fail("RD without a read grant in the previous cycle");
     if (out_col.valid && out_col.write && !wr_grant_prev_) fail("WR without a write grant in the previous cycle");
 
@@ -216,6 +219,7 @@ class Env {
     } else {
       tick_now = tick_model_->edge(sched.ref_enable, phy, temperature);
     }
+    bool pace_now = pace_edge(sched.ref_enable && phy && tick_model_->recovered());
 
     // HBM MODEL
     auto beat = beats_.find(n);
@@ -288,7 +292,7 @@ class Env {
     if (credits_back > issued_count) fail("credit returned for an entry that has not issued");
 
     // AGE AND PROGRESS
-    bool stalled = !phy_prev_ || rd_block || wr_block;
+    bool stalled = !phy_prev_ || rd_block || wr_block || recovering_;
     if (stalled) stall_cycles++;
     check_age(n, stalled);
     check_idle(n, stalled);
@@ -324,6 +328,7 @@ class Env {
     // DRIVE AND CLOCK
     top_->phy_ready = phy;
     top_->ref_tick = tick_now;
+    top_->ref_pace = pace_now;
     top_->enq_valid = enq;
     top_->enq_is_write = enq && req.write;
     top_->enq_bank = enq ? req.bank : 0;
@@ -363,6 +368,9 @@ class Env {
     if (!done()) fail("timed out waiting for " + what);
     return !failed;
   }
+
+  // Run until the recovery PREA after the last reset has gone out and its tRP has passed.
+  bool wait_recovered() { return run_until([&] { return !recovering_; }, 4000, "the reset recovery"); }
 
   // Stop traffic, let every request issue and every credit come back.
   bool drain(uint64_t limit = 60000) {
@@ -437,14 +445,16 @@ class Env {
     context_->timeInc(1);
   }
 
-  void do_reset(int cycles) {
+  void do_reset(int cycles, bool keep_dram = false) {
     top_->enq_valid = 0;
     top_->rd_grant = 0;
     top_->wr_grant = 0;
     top_->ref_tick = 0;
+    top_->ref_pace = 0;
     top_->pool_near_full = 0;
     top_->phy_ready = phy_fn(cycle);
     top_->clk = 0;
+    top_->rst_n = 1;
     top_->eval();
     top_->rst_n = 0;
     top_->eval();
@@ -483,9 +493,48 @@ class Env {
     ticks_since_refab_ = 0;
     limit_reached_ = false;
     for (auto* history : {&last_wr_, &last_rd_, &last_close_, &last_refpb_, &last_act_}) history->fill(-1);
-    model_->reset();
+    if (keep_dram) {
+      model_->reset_controller();
+    } else {
+      model_->reset();
+    }
     model_->clear_contents();
     tick_model_->reset();
+    pace_count_ = 0;
+    reset_cycle_ = cycle;
+    recovering_ = true;
+    prea_cycle_ = -1;
+    recovery_ready_cycles_ = 0;
+  }
+
+  // Pace counter of PC 0 of the stack, from the refresh rules: a pulse every trefi/16 cycles,
+  // trefi/32 while hot, counted like the tick.
+  bool pace_edge(bool running) {
+    int period = (hot() ? trefi / 2 : trefi) / 16;
+    bool fire = running && pace_count_ >= period - 1;
+    pace_count_ = (!running || fire) ? 0 : pace_count_ + 1;
+    return fire;
+  }
+
+  // After a reset nothing but the PREA that closes every bank may issue, and not before the
+  // recovery time (1024 cycles with phy_ready high, as the tick model counts them) has passed. The
+  // PREA's own tRP counts as recovery as well.
+  void check_recovery(uint64_t n, bool phy) {
+    if (!recovering_) return;
+    const int64_t since = int64_t(n) - int64_t(reset_cycle_);
+    if (prea_cycle_ < 0) {
+      if (out_col.valid) fail("column command before the recovery PREA");
+      if (out_row.valid && out_row.op != HBM_ROW_PREA) fail("row command before the recovery PREA");
+      if (out_row.valid && out_row.op == HBM_ROW_PREA) {
+        if (!tick_model_->recovered())
+          fail("recovery PREA " + std::to_string(since) + " cycles after reset, before the recovery time");
+        prea_cycle_ = int64_t(n);
+      } else if (tick_model_->recovered() && phy && ++recovery_ready_cycles_ > kRecoveryPreaSlack) {
+        fail("no recovery PREA " + std::to_string(since) + " cycles after reset");
+      }
+    } else if (int64_t(n) >= prea_cycle_ + timing.rp + 4) {
+      recovering_ = false;
+    }
   }
 
   bool next_request(Request& req) {
@@ -734,6 +783,11 @@ class Env {
   }
 
   bool trace_ = false;
+  int pace_count_ = 0;
+  uint64_t reset_cycle_ = 0;
+  bool recovering_ = true;
+  int64_t prea_cycle_ = -1;
+  int recovery_ready_cycles_ = 0;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vhbc_pc_sched_tb> top_;
   std::unique_ptr<HbmPcModel> model_;
@@ -985,8 +1039,9 @@ void test_hot_at_postpone_limit(Env& env, Result& res) {
     phy = true;
 
     uint64_t first = env.ticks;
-    if (!env.run_until([&] { return env.ticks >= first + uint64_t(limit - 1); }, uint64_t(limit) * 810,
-                       "the ticks before the limit"))
+    // the tick counter is held through the reset recovery first
+    if (!env.run_until([&] { return env.ticks >= first + uint64_t(limit - 1); },
+                       uint64_t(limit) * 810 + HbmTickModel::kRecoveryCycles, "the ticks before the limit"))
       return;
     uint64_t limit_tick = env.cycle + uint64_t(env.trefi - 1 - env.tick_counter());
     uint64_t hot_cycle = limit_tick + offset;
@@ -1217,6 +1272,7 @@ void test_load_hot(Env& env, Result& res) {
   RandomTraffic uniform_lines;
   uniform_lines.banks = all_banks();
   uniform_lines.rows_per_bank = 32768;
+  if (!env.wait_recovered()) return;
   env.traffic = uniform_lines;
   env.open_loop = true;
   env.enq_prob = 0.13;
@@ -1333,6 +1389,89 @@ void test_rand_reset(Env& env, Result& res) {
   res.info += ", " + std::to_string(env.resets) + " resets";
 }
 
+void test_refpb_pacing(Env& env, Result& res) {
+  // Light traffic leaves most banks idle, so every tick makes most of them owe a refresh at once.
+  // Refreshes are paced at one per trefi/16 cycles (trefi/32 hot) with at most two saved up, so no
+  // more than 2 + ceil(tRFCpb / pace) banks of the PC can be inside tRFCpb together.
+  RandomTraffic light;
+  light.banks = all_banks();
+  light.rows_per_bank = 64;
+  env.traffic = light;
+  env.enq_prob = 0.03;
+  std::array<int64_t, 16> refreshed;
+  refreshed.fill(INT64_MIN / 4);
+  int worst[2] = {0, 0};
+  bool hot_phase = false;
+  env.temp_fn = [&](uint64_t) { return uint8_t(hot_phase ? 255 : 100); };
+  env.hook = [&](Env& e) {
+    const int64_t t = int64_t(e.cycle);
+    if (e.out_row.valid && e.out_row.op == HBM_ROW_REFPB) refreshed[e.out_row.bank] = t;
+    int busy = 0;
+    for (int b = 0; b < 16; b++) busy += t - refreshed[b] < e.timing.rfcpb;
+    int& w = worst[e.hot() ? 1 : 0];
+    w = std::max(w, busy);
+  };
+  if (!env.run(12 * uint64_t(env.trefi))) return;
+  hot_phase = true;
+  if (!env.run(24 * uint64_t(env.trefi / 2))) return;
+  env.hook = nullptr;
+  env.drain();
+  int bound[2];
+  for (int hot = 0; hot < 2; hot++) {
+    int pace = (hot ? env.trefi / 2 : env.trefi) / 16;
+    bound[hot] = 2 + (env.timing.rfcpb + pace - 1) / pace;
+    if (!env.failed && worst[hot] > bound[hot])
+      env.fail(std::to_string(worst[hot]) + " banks inside tRFCpb at once" + (hot ? " while hot" : "") + ", bound " +
+               std::to_string(bound[hot]));
+  }
+  res.info = "at most " + std::to_string(worst[0]) + " banks refreshing at once (bound " + std::to_string(bound[0]) +
+             "), " + std::to_string(worst[1]) + " while hot (bound " + std::to_string(bound[1]) + "), " +
+             std::to_string(env.cmd_refpb) + " REFpb, " + std::to_string(env.cmd_refab) + " REFab";
+}
+
+void test_reset_recovery(Env& env, Result& res) {
+  // A block reset with banks open or a REFpb under way, then requests to those banks at once. The
+  // HBM keeps its state across the reset, so the first ACT must wait for the recovery PREA.
+  RandomTraffic mix;
+  mix.banks = all_banks();
+  mix.hit_frac = 0.5;
+  env.traffic = mix;
+  env.enq_prob = 0.6;
+  int open_at_reset = 0, refreshing_at_reset = 0;
+  for (int round = 0; round < 8 && !env.failed; round++) {
+    env.run(uint64_t(env.pick(300, 1500)));
+    int target = -1;
+    if (round % 2 == 1) {
+      // reset a few cycles after a REFpb
+      int64_t refpb_bank = -1;
+      uint64_t due = 0;
+      env.hook = [&](Env& e) {
+        if (refpb_bank < 0 && e.out_row.valid && e.out_row.op == HBM_ROW_REFPB) {
+          refpb_bank = e.out_row.bank;
+          due = e.cycle + uint64_t(e.pick(1, 6));
+        }
+      };
+      env.run_until([&] { return refpb_bank >= 0 && env.cycle >= due; }, 20000, "a REFpb before the reset");
+      env.hook = nullptr;
+      target = int(refpb_bank);
+      refreshing_at_reset++;
+    }
+    if (env.failed) break;
+    std::vector<int> open_banks;
+    for (int b = 0; b < 16; b++) {
+      if (env.model().bank_open(b)) open_banks.push_back(b);
+    }
+    open_at_reset += int(open_banks.size());
+    env.reset_now(env.pick(1, 4));
+    if (target >= 0) env.push(false, target, 7000 + round, round % 16);
+    for (int b : open_banks) env.push(env.uniform() < 0.3, b, 5000 + round, (b + round) % 16);
+  }
+  env.traffic = nullptr;
+  env.drain();
+  res.info = std::to_string(env.resets) + " resets with " + std::to_string(open_at_reset) + " banks open and " +
+             std::to_string(refreshing_at_reset) + " inside tRFCpb";
+}
+
 struct TestCase {
   const char* name;
   TestFn fn;
@@ -1435,6 +1574,8 @@ int main(int argc, char** argv) {
       {"sched_near_full_reads", test_near_full_reads},
       {"sched_load_hot", test_load_hot},
       {"sched_near_full_war", test_near_full_war},
+      {"sched_refpb_pacing", test_refpb_pacing},
+      {"sched_reset_recovery", test_reset_recovery},
   };
 
   std::string only;

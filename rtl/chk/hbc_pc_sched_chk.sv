@@ -17,18 +17,27 @@ module hbc_pc_sched_chk
     input hbc_col_cmd_t                        col_cmd,
     input logic                                evt_refpb,
     input logic                                evt_refab,
-    input hbc_pc_req_t  [DEPTH-1:0]            entry_q,
+    input hbc_sched_entry_t [DEPTH-1:0]        entry_q,
     input logic         [DEPTH-1:0]            entry_valid_q,
     input logic         [DEPTH-1:0]            entry_hit_q,
     input logic         [DEPTH-1:0]            entry_wait_q,
-    input logic         [DEPTH-1:0][IDX_W-1:0] entry_wait_idx_q,
+    input logic         [DEPTH-1:0]            entry_link_q,
+    input logic         [DEPTH-1:0]            entry_aged_q,
+    input logic         [DEPTH-1:0]            pick_q,
+    input logic         [IDX_W-1:0]            pick_idx,
     input logic         [DEPTH-1:0]            alloc_onehot,
     input logic                                enq_fire,
     input logic         [DEPTH-1:0]            col_issue,
     input logic         [DEPTH-1:0]            pick,
     input logic         [DEPTH-1:0]            pick_req,
     input logic                                ref_block,
-    input logic         [DEPTH-1:0][DEPTH-1:0] age_older
+    input logic         [DEPTH-1:0][DEPTH-1:0] age_older,
+    input logic         [NUM_BANKS-1:0]        bank_rcd_q,
+    input logic         [3:0][SPACE_W-1:0]     act_age_q,
+    input logic         [3:0][BANK_W-1:0]      act_bank_q,
+    input logic         [SPACE_W-1:0]          rcd_clear,
+    input logic                                s1_any_aged_q,
+    input logic                                recover_q
 );
 
   // REFERENCE STATE
@@ -161,11 +170,45 @@ module hbc_pc_sched_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ref_block |=> !row_cmd.valid || (row_cmd.op == ROW_PREA) || (row_cmd.op == ROW_REFAB));
 
+  // RESET RECOVERY
+  // The first command after a reset is the PREA that closes the banks the HBM kept open.
+  a_recovery_prea_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recover_q |-> !col_cmd.valid && (!row_cmd.valid || (row_cmd.op == ROW_PREA)));
+
+  // tRCD PENDING BITS
+  // A pending bit always has the ACT that clears it in the history, below the clearing age.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rcd
+    logic cleared_later;
+
+    always_comb begin
+      cleared_later = 1'b0;
+      for (int k = 0; k < 4; k++) begin
+        cleared_later = cleared_later
+                     || ((act_bank_q[k] == BANK_W'(b)) && (act_age_q[k] <= rcd_clear));
+      end
+    end
+
+    a_rcd_clears :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      bank_rcd_q[b] |-> cleared_later || (row_cmd.valid && (row_cmd.op == ROW_ACT)
+                                          && (row_cmd.bank == BANK_W'(b))));
+  end
+
   // PICK
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       pick
   ) && ((pick & ~pick_req) == '0) && ((pick != '0) == (pick_req != '0)));
+
+  // While any entry is aged only aged entries are picked.
+  a_pick_aged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s1_any_aged_q && (pick != '0) |-> ((pick & ~entry_aged_q) == '0));
+
+  a_pick_q_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(pick_q) && (!col_cmd.valid || (pick_q != '0)));
 
   a_issue_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (col_issue & ~entry_valid_q) == '0);
@@ -184,20 +227,42 @@ module hbc_pc_sched_chk
         || (row_cmd.valid && (row_cmd.op == ROW_ACT) && (row_cmd.bank == entry_q[i].bank)
             && (row_cmd.row == entry_q[i].row)));
 
-    // An ACT gives its hit bit to every entry of that row queued at the time.
+    // An ACT gives its hit bit to every entry linked to the entry that caused it.
     a_act_shares_hit :
     assert property (@(posedge clk) disable iff (!rst_n)
-      row_cmd.valid && (row_cmd.op == ROW_ACT) && entry_valid_q[i] && !col_issue[i]
-      && !(enq_fire && alloc_onehot[i]) && (entry_q[i].bank == row_cmd.bank)
-      && (entry_q[i].row == row_cmd.row) |=> entry_hit_q[i]);
+      row_cmd.valid && (row_cmd.op == ROW_ACT) && entry_valid_q[i] && entry_link_q[i]
+      && !col_issue[i] && !(enq_fire && alloc_onehot[i]) && (entry_q[i].link_idx == pick_idx)
+      |=> entry_hit_q[i]);
+
+    // A member links to a queued root of its bank and row. Only in the cycle after the root's
+    // column command may the root be gone, and the member is released then.
+    a_link_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid_q[i] && entry_link_q[i] && !(col_cmd.valid && (entry_q[i].link_idx == pick_idx))
+      |-> entry_valid_q[entry_q[i].link_idx] && !entry_link_q[entry_q[i].link_idx]
+        && age_older[entry_q[i].link_idx][i]
+        && (entry_q[entry_q[i].link_idx].bank == entry_q[i].bank)
+        && (entry_q[entry_q[i].link_idx].row == entry_q[i].row));
+
+    a_member_no_row_cmd :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pick[i] && entry_link_q[i] |-> col_issue[i]);
 
     a_wait_target :
     assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid_q[i] && entry_wait_q[i] |->
-        entry_valid_q[entry_wait_idx_q[i]] && age_older[entry_wait_idx_q[i]][i]
-        && (entry_q[entry_wait_idx_q[i]].bank == entry_q[i].bank)
-        && (entry_q[entry_wait_idx_q[i]].row == entry_q[i].row)
-        && (entry_q[entry_wait_idx_q[i]].col == entry_q[i].col));
+      entry_valid_q[i] && entry_wait_q[i] && !(col_cmd.valid && (entry_q[i].wait_idx == pick_idx))
+      |-> entry_valid_q[entry_q[i].wait_idx] && age_older[entry_q[i].wait_idx][i]
+        && (entry_q[entry_q[i].wait_idx].bank == entry_q[i].bank)
+        && (entry_q[entry_q[i].wait_idx].row == entry_q[i].row)
+        && (entry_q[entry_q[i].wait_idx].col == entry_q[i].col));
+
+    // The bank code of an entry matches its bank.
+    a_bank_code :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_valid_q[i] |->
+        (entry_q[i].group_onehot == (NUM_GROUPS'(1) << entry_q[i].bank[BANK_W-1-:BG_W]))
+        && (entry_q[i].member_onehot
+            == (BANKS_PER_GROUP'(1) << entry_q[i].bank[BANK_W-BG_W-1:0])));
 
     a_pick_oldest :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -228,5 +293,10 @@ endmodule
 
 bind hbc_pc_sched hbc_pc_sched_chk chk (
     .*,
-    .age_older(u_age.older)
+    .age_older (u_age.older),
+    .bank_rcd_q(u_timing.bank_rcd_q),
+    .act_age_q (u_timing.act_age_q),
+    .act_bank_q(u_timing.act_bank_q),
+    .rcd_clear (sched_timing.rcd_clear),
+    .recover_q (u_refresh.recover_q)
 );

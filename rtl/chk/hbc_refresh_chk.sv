@@ -15,6 +15,8 @@ module hbc_refresh_chk
     input logic                     ref_valid,
     input logic                     ref_block,
     input logic        [BANK_W-1:0] scan_q,
+    input logic                     recover_q,
+    input logic        [       1:0] pace_credit_q,
     input logic        [OWED_W-1:0] owed_base_q,
     input logic        [OWED_W-1:0] paid_q        [NUM_BANKS]
 );
@@ -68,7 +70,19 @@ module hbc_refresh_chk
     ref_valid && ((ref_op == ROW_REFAB) || (ref_op == ROW_PREA)) |-> ref_block);
 
   a_idle_when_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !ref_enable |-> !ref_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_enable && !recover_q |-> !ref_valid);
+
+  // PACING
+  a_pace_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) pace_credit_q <= 2'd2);
+
+  a_refpb_paced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ref_issue && (ref_op == ROW_REFPB) |-> (pace_credit_q != '0));
+
+  a_recovery_prea_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recover_q && ref_valid |-> (ref_op == ROW_PREA));
 
 endmodule
 

@@ -1,5 +1,3 @@
-current_design hbc_pc_sched
-
 set clk_period 2500
 set io_delay [expr {$clk_period * 0.2}]
 
