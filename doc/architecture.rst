@@ -38,10 +38,13 @@ One RTL serves two builds, which differ only in the configuration package that i
      - 16-entry queue, age matrix, two-stage selection, bank timing, read/write batching
    * - hbc_refresh
      - 64
-     - per-bank refresh credits, idle-bank REFpb, forced REFab
+     - per-bank refresh credits, paced idle-bank REFpb, forced REFab, reset recovery PREA
    * - hbc_refresh_tick
      - 2
-     - refresh tick per stack, doubled rate while hot
+     - refresh tick and per-PC refresh pace per stack, doubled rate while hot
+   * - hbc_sched_derive
+     - 1
+     - spacings derived from the timing registers, age tick and reset recovery time for every PC
    * - hbc_data_buf
      - 2 (8 lanes each)
      - write pools, return FIFOs, data-slot arbitration
@@ -58,7 +61,7 @@ One RTL serves two builds, which differ only in the configuration package that i
      - 1
      - APB registers, tables, error status, counters, interrupt
 
-RAMs, synchronizers and the reset synchronizer sit behind the wrappers in ``rtl/prim``. Bound checker
+RAMs, clock gates, synchronizers and the reset synchronizer sit behind the wrappers in ``rtl/prim``. Bound checker
 modules in ``rtl/chk`` carry the concurrent assertions and are compiled into every test build.
 
 Host ingress
@@ -131,18 +134,23 @@ Pseudo-channel scheduler
 ------------------------
 
 The scheduler is replicated 64 times, so it is built for area. The queue holds bank, row, column,
-direction and tag per entry and no data. An age matrix orders the entries. A new entry is compared
-with the queued ones once, at enqueue, and waits for any older entry to the same line, which keeps
-read-after-write, write-after-read and write-after-write order per line. Row hits are a bit per entry,
-set and cleared when the entry's bank is activated or precharged. Bank state is an open bit and a few
-down-counters per bank, and the bank-group and PC-wide rules are checked by one shared checker for
-the command being issued.
+direction and tag per entry and no data. Each entry's payload is written only at enqueue, through a
+clock gate. An age matrix orders the entries. A new entry is compared with the queued ones once, at
+enqueue. It waits for any older entry to the same line, which keeps read-after-write,
+write-after-read and write-after-write order per line, and it links to a queued entry of its bank
+and row (the root of that row group). Row hits are a bit per entry. An ACT sets the hit bit of the
+entry that caused it and of the entries linked to it, and a PRE clears the hit bits of its bank.
+Bank state is an open bit, a 6-bit down-counter and a tRCD bit per bank, and the bank-group and
+PC-wide rules are checked by one shared checker for the command being issued. The spacings it uses
+are computed once for every PC (``hbc_sched_derive``) and delivered registered.
 
 Selection takes two stages. Stage 1 registers each entry's eligibility and class. Stage 2 picks the
-oldest eligible row hit, else the oldest eligible entry, or the oldest entry of all once it has waited
-the age cap. Because stage 1 is a cycle old, stage 2 masks banks commanded in the previous cycle or on
+oldest eligible row hit, else the oldest eligible miss. Only a row group's root asks for PRE or ACT.
+Once an entry has waited about the age cap it is aged, and while any entry is aged only aged entries
+are picked. Because stage 1 is a cycle old, stage 2 masks banks commanded in the previous cycle or on
 the other bus in this cycle, and entries issued in the previous cycle. The enqueue compare masks
-entries that issue in the enqueue cycle.
+entries that issue in the enqueue cycle. The pick is registered, and the command's row, column and
+tag are read from the picked entry after that register.
 
 Reads and writes are batched. The scheduler switches to writes at the write high watermark, when a
 write passes the age cap, when no read is eligible, or when its lane's write pool is nearly full, and
@@ -150,14 +158,11 @@ back to reads at the low watermark or when a read passes the age cap. A PC enter
 when some write can issue and leaves it after 15 cycles in which none could, so a write that waits
 on a same-line read or a refreshing bank never stops the reads behind it.
 
-While requests are queued, a bank that owes no refresh is pulled in only half a tRFCpb after the
-last REFpb, which spreads the refreshes that follow a tick. An idle PC pulls in at full speed.
-
 As built, stage 2 issues at most one queue command per cycle on each bus, and a refresh row command
 can share a cycle with a column command. Some bank-group spacings are checked in a conservative
-form that is exact at the reset values and never looser at others. tRC is folded into the
-precharge wait as max(tRAS, tRC - tRP), and an ACT waits until the fourth ACT before it is at least
-max(tFAW, tRCD, tRRD_S, tRRD_L) old.
+form that is exact at the reset values and never looser at others. tRC and tRCD are folded into the
+precharge wait as max(tRAS, tRC - tRP, tRCD), and an ACT waits until the fourth ACT before it is at
+least max(tFAW, tRCD, tRRD_S, tRRD_L) old.
 
 Refresh engine
 --------------
@@ -168,9 +173,23 @@ refreshes idle banks with REFpb, round-robin, pulling a bank in only to one shor
 limit, and postpones busy banks. When a bank's credit runs out the slice blocks new commands,
 precharges all banks and issues REFab, and it never issues a second REFab before another tick.
 
+Unforced REFpbs are paced. The tick unit of each stack fires a pace pulse every sixteenth of the
+current refresh interval and passes it down a delay line, 3 cycles per PC, so every PC of the stack
+has its own phase. Each pulse gives the PC one pace credit (two at most), and each REFpb takes one.
+Without the pace, every bank of an idle PC owes a refresh just after a tick and gets REFpb back to
+back at tRREFD, so that about 15 of 16 banks are refreshing at once in every PC. Banks that owe one
+refresh or fewer need both credits, which keeps one in reserve for a postponed bank that turns idle.
+tRFCpb is held by two shared refresh timers rather than by the bank counters, and tRFCab by one of
+them.
+
 The slice looks at one bank per cycle, so a bank that reaches its postponement limit is seen within
 16 cycles. A REFab is held until three cycles after the tick that armed it, because the testbench's
 tick model may differ from ours by two cycles.
+
+After a block reset the slice blocks the queue until ``hbc_sched_derive`` reports that 1,024 cycles
+with the stack's PHY ready have passed, then issues one PREA with the forced path's ready rule. The
+stack's tick counter is held over the same cycles. Every bank counts as open from
+reset, so that PREA closes whatever the HBM kept open.
 
 Data buffer lanes
 -----------------
@@ -242,7 +261,7 @@ Budgets
      - 128, so mean read latency must stay under 140 cycles
 
 The scheduler with its refresh slice has a budget of 6,000 cells in the large build, which is why it
-keeps no open-row register per bank and only one age counter.
+keeps no open-row register per bank and no second row comparator.
 
 Scheduler area budget
 ---------------------
@@ -253,10 +272,14 @@ allocation of 5,400 cells so that there is margin. Every feature stays: the 16-e
 matrix, row-hit-first two-stage selection with an age cap, shared bank and bank-group checks,
 read/write batching and the whole refresh slice, with REFpb pacing and reset recovery added.
 
-Our calibrated estimate for the structure below is 7,804 cells with the cuts we adopted, so the
-structure meets neither the allocation nor the requirement. The reasons are at the end of this
-section. The "measured" column is filled from ``make synth-pc`` and from the parts synthesized alone
-once the redesign is written.
+Our calibrated estimate for the structure below is 7,804 cells with the cuts we adopted, and the
+built design measures 8,937 (``make synth-pc``), so the structure meets neither the allocation nor
+the requirement. The reasons are at the end of this section. The "measured" column comes from
+``make synth-pc``, from the units synthesized alone with the same flow settings
+(``syn/synth_pc.sh <dir> <unit>``), and from two ablations of the scheduler mapped the same way
+(enqueue compares tied off, age tick ignored). Units mapped alone lose the optimization across their
+boundary, and ablations also remove logic that the tied-off signal fed, so the split is approximate
+and the ablation of the age cap (38 cells) is within the noise of the mapping.
 
 Where the cells are today
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -328,95 +351,96 @@ bandwidth and latency targets still hold once the rest is built.
      - 800
      - 852
      - 50 gated bits per entry without reset at the measured 1.06 cells per bit, one ICG per entry, with the 8-bit bank code
-     -
+     - 816 (the 800 plain flops and 16 ICGs of the netlist)
    * - entry state
      - 80
      - 390
      - valid, hit, wait, tail and link_valid, 2 cells per reset flop (measured) and about 3 for the next state (estimated)
-     -
+     - in the remainder
    * - enqueue compare and hit inheritance
      - 0
      - 720
      - 16 compares of 19 + 4 bits (571, measured), hit and wait reductions, root select, bank decoder (estimated)
-     -
+     - 1,255 with the line below, by ablation (1,383 less the 128 index flops it also removes)
    * - ACT sibling update and line release
      - 4
      - 260
      - two sets of 16 compares of 4 bits (88 each, measured), issue index encoder and update gating (estimated)
-     -
+     - with the line above
    * - stage-1 candidates
      - 40
      - 570
      - two bank-ready selects (176 each, measured), 40 reset flops, per-entry terms (estimated)
-     -
+     - in the remainder
    * - stage-2 eligibility
      - 0
      - 370
      - row and column bank masks (88 each, measured), group selects, aged scope and pick request (estimated)
-     -
+     - in the remainder
    * - stage-2 pick and command registers
      - 33
      - 505
      - 5-bit late multiplexer and 29-bit multiplexer after the 16-bit pick register, 17 reset flops, row command multiplexer (605 before the cut, less 100 estimated)
-     -
+     - in the remainder
    * - age matrix, one request vector
      - 120
      - 576
      - hbc_age_matrix with NUM_REQ = 1 (559 and 576 in the two mappings)
-     -
+     - 581, alone
    * - age cap
      - 32
      - 150
      - seen and aged bits per entry, three 16-input reductions (estimated)
-     -
+     - 38, by ablation
    * - per-bank state
      - 128
      - 1,167
      - 16 counters of 6 bits with open bits and their loads (934, measured), tRCD pending bits (142, measured as the 195 check less 53), readiness (60 to 90, estimated)
-     -
+     - 2,101 with the line below, hbc_pc_sched_timing alone
    * - shared timing and refresh timers
      - 103
      - 862
      - timing prototype (2,232, measured) less the per-bank share before the tRCD cut (1,220), less 150 for 6-bit ages
-     -
+     - with the line above
    * - batching
      - 10
      - 120
      - present logic, watermark compares and write counter (estimated)
-     -
+     - in the remainder
    * - refresh slice
      - 93
      - 595
      - hbc_refresh with the per-bank refresh counters gated (527, measured), scan-bank compare moved in (88, measured), spacing rule removed
-     -
+     - 672 with the next two lines, hbc_refresh alone
    * - refresh pacing
      - 2
      - 20
      - 2-bit credit and the phase pulse from the tick unit (estimated)
-     -
+     - with the refresh slice
    * - reset recovery
      - 1
      - 15
      - one flop and the gating of the issue and refresh requests (estimated)
-     -
+     - with the refresh slice
    * - fan-out and glue in the queue and selection
      - 0
      - 632
      - queue and selection prototype (5,470, measured) less the sum of its lines
-     -
+     - 3,474 remainder, with entry state, stages 1 and 2, pick, command registers and batching (estimated 2,587)
    * - total
      - 1,446
      - 7,804
      -
-     -
+     - 8,937 (``make synth-pc``), 1,441 flops and 32 ICGs, worst setup slack +742.9 ps at WC
 
 Entry fields
 ~~~~~~~~~~~~
 
-Each entry holds the fields below. The whole group is written only at enqueue, through one clock gate
-per entry whose enable is ``enq_fire && alloc_onehot[i]``, so no flop in it needs an enable
-multiplexer. None of these flops is reset. The two index fields are read only while their reset
-qualifier (wait, link_valid) is set, so they are treated as payload.
+Each entry holds the fields below (``hbc_sched_entry_t``, 50 bits in the large build). The whole
+group is written only at enqueue, through one gated register per entry whose enable is
+``enq_fire && alloc_onehot[i]``, so no flop in it needs an enable multiplexer. None of these flops
+is reset. The two index fields are read only while their reset qualifier (wait, link) is set, so
+they are treated as payload.
 
 .. list-table::
    :header-rows: 1
@@ -429,10 +453,10 @@ qualifier (wait, link_valid) is set, so they are treated as payload.
      - direction
    * - bank
      - 4
-     - compares, command
-   * - bank_onehot
-     - 16
-     - bank-ready selects in stage 1
+     - enqueue compare, command
+   * - group_onehot, member_onehot
+     - 4 + 4
+     - bank selects in stage 1 and stage 2
    * - row
      - 15
      - enqueue compare, ACT
@@ -449,20 +473,25 @@ qualifier (wait, link_valid) is set, so they are treated as payload.
      - 4
      - root entry of the same row
 
-The one-hot bank costs 16 flops per entry and turns each stage-1 select from 28 cells into 11. The
-binary bank stays because a 4-bit compare is cheaper than a one-hot one.
-
-Every entry also has seven reset flops that are updated often and are not gated: valid, hit, wait,
-tail (youngest of its line), link_valid, seen and aged.
+The binary bank stays because a 4-bit compare is cheaper than a one-hot one. Every entry also has
+seven reset flops that are updated often and are not gated: valid, hit, wait, tail (youngest of its
+line), link, seen and aged.
 
 The refresh slice's 16 per-bank refresh counters (``paid_q``, 5 bits each) change only on a REFpb to
-their bank, so each bank gets a clock gate as well, with the enable ``issue_refpb && (scan_q == b)``.
+their bank, so each is a gated register as well, with the enable ``issue_refpb && (scan_q == b)``.
 These flops stay reset.
 
-The clock gate is a wrapper in ``rtl/prim`` around ICGx1_ASAP7_75t_R, with a behavioural latch and
-AND model for simulation. The platform lists ICG* as DONT_USE, so the mapper never picks the cell and
-the wrapper instantiates it. The layout must build the clock tree through the 32 gates and meet hold
-at the fast corner. The entry state, per-bank state and everything else stay on the ungated clock.
+The gated register is ``hbc_gated_reg`` in ``rtl/prim``. Its synthesis view (``HBC_ICG_CELL``, set
+by ``syn/pc_sched/config.mk`` and ``syn/synth_unit.sh``) instantiates ICGx1_ASAP7_75t_R and clocks
+plain flops from it. The platform lists ICG* as DONT_USE, so the mapper never picks the cell and the
+wrapper instantiates it. Its default simulation and elaboration view is an enable flop on the
+ungated clock, because a behavioural gate needs a latch, which the elaboration check forbids. A gate
+built from a falling-edge register instead missed the first enable after reset and the asynchronous
+reset of gated flops that see no reset edge. The scheduler testbench also builds the large scheduler
+with the synthesis view and a latch-and-AND model of the cell (``dv/sched/icg_model.sv``), and every
+unit test passes there too, so Verilator simulates the gated clock without a race against the
+ungated flops. The layout must build the clock tree through the 32 gates and meet hold at the fast
+corner.
 
 Row links
 ~~~~~~~~~
@@ -471,35 +500,33 @@ One (bank, row) comparator per entry remains, against the enqueueing request. Th
 ACT turns into hits are found through row links recorded at enqueue instead of a second compare
 against the row command.
 
-* A group is the set of queued entries with one bank and row. Its root has link_valid clear and
-  every other member has link_valid set and link_idx naming the root. The root is older than its
-  members.
-* At enqueue, the matching entries whose link_valid is clear are the candidate roots. If there are
-  any, the new entry links to the lowest-numbered one. If there are none, it becomes a root.
+* A group is the set of queued entries with one bank and row. Its root has its link bit clear and
+  every other member has it set, with link_idx naming the root. The root is older than its members.
+* At enqueue, the matching entries whose link bit is clear, less one that issues in that cycle, are
+  the candidate roots. The new entry links to the lowest-numbered one, or becomes a root.
 * Only a root can be a stage-1 row candidate, so a member never asks for PRE or ACT.
-* The issuing entry's index is registered (``cmd_idx_q``, 4 bits). In the cycle the ACT is in the
-  row command register, every entry with link_valid set and link_idx equal to ``cmd_idx_q`` sets its
-  hit bit. This is the cycle in which the present RTL sets hits from the row compare, and the bank's
-  wait counter keeps stage 1 off that bank meanwhile. The entry that caused the ACT sets its own hit
-  at the decision, as now.
-* In the cycle after a root's column command, every entry linked to it clears link_valid and becomes
-  a root. No link to a freed slot survives the cycle in which the slot can be written again.
-* Hit inheritance at enqueue and the line wait are unchanged (``enq_hit``, ``wait_idx``).
+* The pick is registered (``pick_q``) with every queue command, and its index is encoded from it.
+  In the cycle the ACT is in the row command register, every member whose link_idx equals that
+  index sets its hit bit. The entry that caused the ACT sets its own hit at the decision.
+* In the cycle the root's column command is in its register, every member linked to it clears its
+  link bit, and every entry waiting on it clears its wait bit. The freed slot can be written at the
+  end of that cycle at the earliest, so no link or wait to it survives.
+* Hit inheritance at enqueue is unchanged (``enq_hit``).
 
 A root can leave while its members are hits. If a PRE later closes their bank, the former members are
 separate roots of one row, and after the first of them reopens the row the others precharge it and
 open it again. Only bandwidth is lost, and only on same-row entries that outlive their root across a
-PRE. A hit bit is never set wrongly, which is the property the checker must hold: every entry with
-hit set addresses the open row of its bank.
+PRE. A hit bit is never set wrongly. ``a_hit_row_open`` in ``rtl/chk/hbc_pc_sched_chk.sv`` checks
+that every entry with its hit bit set addresses the open row of its bank, and ``a_link_target``
+that every link names a queued root of the same bank and row.
 
 Age cap
 ~~~~~~~
 
-The register block sends ``age_tick``, one cycle in every max(age_cap, 1) cycles, to every PC. An
+``hbc_sched_derive`` sends ``age_tick`` to every PC, one cycle in every H = max(age_cap / 2, 1). An
 enqueue clears an entry's seen and aged bits. A tick sets aged on every entry whose seen bit is set,
-and then sets seen. An entry is therefore aged from between age_cap + 2 and 2 x age_cap + 1 cycles
-after its enqueue cycle. The interface specification states this range in place of the present
-single age counter.
+and then sets seen. An entry is therefore aged between H + 2 and 2H + 1 cycles after its enqueue
+cycle, so never later than age_cap + 1. The interface specification states this range.
 
 * While any entry is aged (``s1_any_aged_q``), stage 2 considers only aged entries, and the one age
   vector picks the oldest eligible one. An aged hit is eligible in either mode.
@@ -507,12 +534,7 @@ single age counter.
 * Batching switches to writes on an aged write when no read is aged, and to reads on an aged read when
   no write is aged. With both, the mode holds.
 
-The age matrix keeps only the pick vector. The present valid vector, ``s1_oldest_q`` and the 10-bit
-age counter go.
-
-Stage 1 then registers 40 flops: ``s1_col_cand_q`` and ``s1_row_cand_q`` (16 each),
-``s1_rd_live_q``, ``s1_wr_live_q``, ``s1_pre_block_q``, ``s1_any_aged_q``, ``s1_aged_read_q``,
-``s1_aged_write_q``, and the ``rd_cand`` and ``wr_cand`` outputs.
+The age matrix keeps only the pick vector.
 
 Per-bank state
 ~~~~~~~~~~~~~~
@@ -532,36 +554,42 @@ Per-bank state
      - 6
      - 0
      - act_pre on ACT, rp on PRE or PREA, and on RD or WR the larger of the count less one and rtp or wr_pre
+   * - bank_rcd_q
+     - 1
+     - 0
+     - ACT sets it when tRCD is above 3, and it clears when that ACT's history age equals tRCD - 2
 
-Every per-bank spacing must fit in 6 bits. TIM_RP, TIM_RAS, TIM_RC and TIM_RTP become 6-bit fields,
-and TIM_WR holds at most 57 (WL + 2 + 57 = 63). A larger write is stored as the largest legal value,
-and the interface specification states the ranges. The test values are at most 20 cycles. REFpb does
-not load the bank counter, because tRFCpb is held by a refresh timer.
+The open bits reset to ones, so the recovery PREA closes every bank. REFpb does not load the bank
+counter, because tRFCpb is held by a refresh timer. act_pre includes tRCD, so a bank is never
+reopened before its earlier ACT has cleared the tRCD bit. ``a_rcd_clears`` checks that a set bit
+always has its clearing ACT in the history.
 
 Shared timing
 ~~~~~~~~~~~~~
 
-The activate history (four ages of 8 bits and banks of 4), the column, write and read ages, and their
-checks are kept as they are, with the derived spacings taken from the register block. The REFpb age
-counter and the tRFCab counter go. Two shared refresh timers replace them, each a 10-bit down-counter
-and a 4-bit bank, plus one bit that marks timer 0 as holding a REFab.
+The activate history (four ages of 6 bits and banks of 4), the column, write and read ages and their
+checks work as before, with the derived spacings. Two shared refresh timers hold tRFCpb and tRFCab,
+each a 10-bit down-counter and a 4-bit bank, plus one bit that marks timer 0 as holding a REFab.
 
 * REFpb loads a free timer with refpb_hold and the bank. A bank named by a busy timer is not
   row-ready.
 * REFpb needs a free timer and every busy timer at or below refpb_gap, which keeps tRREFD. The
-  timers use the present counter convention, in which a wait is done at two.
+  timers use the same convention as the other counters, in which a wait is done at two.
 * REFab needs both timers free. It loads timer 0 with tRFCab and sets the REFab bit, which blocks
   both buses until the timer is done.
 
 Two timers cap the REFpbs in flight at two. Pacing keeps the slice below that at the test values
 (tRFCpb of 64 against a pace of 48 cycles while hot). If registers are set so that pacing asks for
 more, REFpb waits for a timer and the forced REFab keeps every bank inside its postponement limit.
+The thermal unit test (REF_TREFI of 600) is such a case, and it shows up to 72 REFabs in 40,000
+cycles where the previous design needed none.
 
-Values from the register block
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Derived values
+~~~~~~~~~~~~~~
 
-These values are the same for every PC. The register block computes them once from the locked
-timing registers and sends them registered.
+These values are the same for every PC. ``hbc_sched_derive`` computes them once from the timing
+registers, which are locked while any PHY is ready, and sends them registered
+(``hbc_sched_timing_t``). Every spacing other than the refresh timers is clamped to 6 bits.
 
 .. list-table::
    :header-rows: 1
@@ -571,7 +599,7 @@ timing registers and sends them registered.
      - definition
    * - act_pre
      - 6
-     - max(tRAS, tRC - tRP), 0 if tRC is below tRP
+     - max(tRAS, tRC - tRP, tRCD), with tRC - tRP taken as 0 below tRP
    * - wr_pre
      - 6
      - WL + 2 + tWR
@@ -579,66 +607,58 @@ timing registers and sends them registered.
      - 6 each
      - tRP, tRTP
    * - act_window
-     - 8
+     - 6
      - max(tFAW, tRCD, tRRD_S, tRRD_L)
-   * - rcd_less1
-     - 8
-     - tRCD - 1, at least 0
-   * - ccd_any
-     - 8
-     - max(tCCD_S, tCCD_L)
-   * - wtr_s, wtr_l
-     - 9 each
-     - WL + 2 + tWTR_S, WL + 2 + tWTR_L
-   * - wtr_any
-     - 9
-     - max(wtr_s, wtr_l)
-   * - wtr_s_soon, wtr_l_soon, wtr_any_soon
-     - 9 each
-     - the three above less 2, at least 0
-   * - rtw_soon
-     - 8
-     - tRTW - 2, at least 0
+   * - rcd_pending, rcd_clear
+     - 1 + 6
+     - tRCD above 3, and tRCD - 2
+   * - rrd_s, rrd_l, ccd_s, ccd_l, ccd_any
+     - 6 each
+     - the registers, and max(tCCD_S, tCCD_L)
+   * - wtr_s, wtr_l, wtr_any
+     - 6 each
+     - WL + 2 + tWTR_S, WL + 2 + tWTR_L and the larger
+   * - wtr_s_soon, wtr_l_soon, wtr_any_soon, rtw_soon
+     - 6 each
+     - the same and tRTW, less 2, at least 0
+   * - rtw
+     - 6
+     - tRTW
    * - refpb_hold
      - 10
      - max(tRFCpb, tRREFD)
    * - refpb_gap
      - 10
-     - refpb_hold - tRREFD
-   * - age_tick
-     - 1
-     - see Age cap
-   * - recovered
-     - 1
-     - see Reset recovery
+     - refpb_hold - tRREFD + 2, at most 1,023
+   * - rfcab
+     - 10
+     - tRFCab
 
-The PCs still take tCCD_S, tCCD_L, tRRD_S, tRRD_L, tRTW and tRFCab as they are. The "soon" values
-remove the adders of the two-cycles-ahead turnaround check. The values are static while any PHY is
-ready, because the timing registers are locked then. The logic that computes them, the age-cap
-counter and the recovery counter sit once in the register block, outside this budget. Each stack's
-tick unit also sends ``pace_last``, 12 bits, equal to REF_TREFI / 16 - 1, or REF_TREFI / 32 - 1 while
-the stack is hot (shifts only).
+The module also sends ``age_tick`` and ``recovered``. It sits once in ``hbc_top``, outside this
+budget, and its registers reset to all ones, so nothing can issue early in the first cycle after
+reset. Each stack's tick unit also sends one ``pace`` bit per PC.
 
 Refresh pacing
 ~~~~~~~~~~~~~~
 
 The common tick still adds one owed refresh to every bank. What changes is when the slice may spend
-it. With the present slice every bank owes one just after a tick, so banks with no queued request get
-REFpb back to back at tRREFD, and about 60 cycles later 15 of 16 banks are refreshing in every PC. The present
-``refpb_spaced`` rule spaces only pull-ins, and only while requests are queued, so it does not cover
-this case. It is removed with the REFpb age counter.
+it. Without pacing every bank owes one just after a tick, so banks with no queued request get
+REFpb back to back at tRREFD, and about 60 cycles later 15 of 16 banks are refreshing in every PC.
+``sched_refpb_pacing`` measured 16 banks inside tRFCpb at once on the previous RTL, against a bound
+of 3. The previous ``refpb_spaced`` rule spaced only pull-ins, and only while requests were queued,
+so it did not cover this case. It is removed with the REFpb age counter.
 
-* Each slice has a pace counter (``pace_q``, 12 bits) that counts down to 0, reloads ``pace_last``
-  and adds one pace credit (2 bits, at most 2).
-* Every unforced REFpb, pull-ins included, takes a credit, whether or not requests are queued. The
-  slice's own PRE of an idle bank also waits for a credit, so it never closes a bank it cannot
-  refresh. PREA and REFab on the forced path ignore pacing.
-* ``pace_q`` resets to 3 x the PC's index in the block (a parameter of the instance), so the PCs of a
-  stack start in different phases. The counters all reload the same period, so the offsets hold.
+* The tick unit of each stack has one pace counter (12 bits) that fires every REF_TREFI / 16
+  cycles, or REF_TREFI / 32 while hot, and a delay line of 3 cycles per PC that gives each PC its
+  own phase. Offsets past the pace period simply wrap, because the pulse train is periodic.
+* Each slice keeps a pace credit (2 bits, at most 2). A pulse adds one. Every unforced REFpb,
+  pull-ins included, takes one, whether or not requests are queued. A bank that owes one refresh or
+  fewer needs both credits. The slice's own PRE of an idle bank obeys the same rule, so it never
+  closes a bank it cannot refresh. PREA and REFab on the forced path ignore pacing.
 
-REF_TREFI / 16 rounds down, so a slice gets at least 16 credits per refresh interval (97 cycles at the
-reset value, 48 hot). A bank that is postponed because it is busy catches up from credits that other
-banks do not need, and the forced REFab still bounds every bank.
+REF_TREFI / 16 rounds down, so a slice gets at least 16 credits per refresh interval (97 cycles apart
+at the reset value, 48 hot). A bank that is postponed because it is busy catches up from the reserve
+credit, and the forced REFab still bounds every bank.
 
 Reset recovery
 ~~~~~~~~~~~~~~
@@ -647,18 +667,24 @@ A block reset does not reset the HBM, so a bank may still be open, inside tRAS o
 tRFCpb or tRFCab. The timing registers are back at their reset values, so the values in force before
 the reset are unknown.
 
-* The register block counts 1,024 cycles after reset and then raises ``recovered``. That covers the
-  largest programmable tRFCab and tRFCpb (1,023) and every 8-bit spacing.
+* ``hbc_sched_derive`` counts 1,024 cycles with the stack's PHY ready after reset and then raises
+  the stack's ``recovered``. That covers the largest programmable tRFCab and tRFCpb (1,023) and
+  every 8-bit spacing. Counting only ready cycles can only lengthen the wait.
+* ``recovered`` also holds the stack's tick counter. Otherwise the ticks of the recovery time are
+  owed before any refresh can issue, and at a short REF_TREFI with a low postponement limit a bank
+  exceeds the limit during recovery (``top_mig_small_hot_at_postpone_limit`` at REF_TREFI 400 and a
+  limit of 1 did).
 * Each PC resets ``bank_open_q`` to all ones, ``bank_wait_q`` to zero and ``recover_q`` to one.
-  While ``recover_q`` is set, the refresh slice blocks the queue (``ref_block``) and requests nothing.
+  While ``recover_q`` is set, the refresh slice blocks the queue (``ref_block``) and requests
+  nothing.
 * Once ``recovered`` is high, the slice requests PREA with the forced path's ready rule. The PREA
   closes every bank, loads tRP and clears ``recover_q``. The first ACT or refresh follows it.
 * Enqueues are accepted during recovery. Refresh credits start at zero.
 
-The interface specification must change with this. Its reset rule has the testbench reset its HBM
-models with the block, and the HBM command model must instead keep its state across a block reset.
-The slice cannot know the DRAM's refresh debt across a reset, and the specification must say how much
-postponement a reset may add.
+The unit testbench's HBM model keeps its bank state and timing history across a mid-test reset
+(``HbmPcModel::reset_controller``). ``sched_reset_recovery`` resets the block with banks open and
+within a few cycles of a REFpb, then queues requests to those banks. On the previous RTL it failed
+with an ACT to an open bank, and ``sched_rand_reset_g`` with a REFpb to an open bank.
 
 Calibration
 ~~~~~~~~~~~
@@ -750,9 +776,18 @@ multiplexer as well, which a clock gate removes for a whole entry.
 Gap and open decisions
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The estimate is 2,404 cells over the allocation and 1,804 over the requirement. Against the present
-11,759 (same mapping), the queue and selection drop from 7,507 to about 5,300, the timing unit from
-3,374 to about 2,030 and the refresh slice from 723 to about 630.
+The estimate was 2,404 cells over the allocation and 1,804 over the requirement, and the built design
+is 3,537 and 2,937 over. ``make synth-pc`` went from 11,641 cells to 8,937. The timing unit alone
+maps to 2,101 (3,374 before), the refresh slice to 672 (723) and the age matrix to 581 (787). Most of
+the overshoot against the estimate is in the queue and selection logic. The enqueue compares with
+everything that depends on them measure 1,255 against 980 estimated, and the remainder (entry state,
+stage 1 and 2, pick, command registers, batching and glue) 3,474 against 2,587. The netlist has 659
+BUFx2 cells, most of them on the enqueue request and the late pick vector, which fan out to all 16
+entries.
+
+Per-bank wait counters in units of 4 cycles (the remaining cut, 142 cells measured on the prototype)
+were not built. They would not change the verdict below and would cost up to 7 cycles on every
+tRP, tRAS or tWR wait.
 
 The 6,000-cell requirement cannot be met with this structure while every feature and the house rules
 are kept. Even with the two cuts that drop resets, the estimate is about 7,600. The largest lines are

@@ -43,9 +43,24 @@ Clock and reset
 ``rst_n`` is asynchronous and active low. It is synchronized inside the block, so the block leaves
 reset two cycles after ``rst_n`` rises. A reset in mid-operation returns every unit to its reset
 state. Outstanding AXI transactions are dropped without a response, every table and register returns
-to its reset value, and no migration hold is left. The testbench resets its host agents and its HBM
-models with the block (banks closed, timing history and refresh credits cleared). DRAM contents
-after a reset are undefined, so the reference model forgets every line.
+to its reset value, and no migration hold is left. The testbench resets its host agents with the
+block. DRAM contents after a reset are undefined, so the reference model forgets every line.
+
+The HBM is not reset with the block, so a bank may still be open, inside a spacing such as tRAS or
+tWR, or inside tRFCpb or tRFCab. Every PC therefore recovers as follows:
+
+* After the block leaves reset it issues no command for 1,024 cycles in which its stack's
+  ``hbm_phy_ready`` is high. This covers the longest programmable tRFCpb and tRFCab (1,023) and
+  every other spacing. The stack's tick counter is held at 0 over the same cycles.
+* It then issues one PREA, as soon as its stack's ``hbm_phy_ready`` is high. A PREA to a closed bank
+  is legal.
+* Its first ACT, REFpb or REFab follows at least tRP after that PREA.
+
+Requests are accepted during recovery and wait in the queue. An HBM command model that keeps its
+bank state and timing history across the block reset must see no violation. The refresh credits
+restart at zero, because the PC cannot know what the DRAM was owed, so a block reset can add up to
+the postponement limit to what a bank really owes.
+
 
 ``hbm_phy_ready`` is synchronous to ``clk``. No command is issued to a stack while its input is low.
 
@@ -405,7 +420,7 @@ the global PC index. Commands are registered outputs.
      - meaning
    * - hbm_row_valid, hbm_row_cmd[2:0], hbm_row_bank[3:0], hbm_row_addr[14:0]
      - out
-     - row command: 1 ACT (bank, row), 2 PRE (bank), 3 PREA, 4 REFpb (bank), 5 REFab
+     - row command: 1 ACT (bank, row), 2 PRE (bank), 3 PREA, 4 REFpb (bank), 5 REFab. The row address is meaningful only with ACT
    * - hbm_col_valid, hbm_col_write, hbm_col_bank[3:0], hbm_col_addr[3:0]
      - out
      - column command: RD (write = 0) or WR (write = 1) of one 64-byte line at a column of the open row
@@ -501,6 +516,12 @@ replaced by the device's figures in a product. RL and WL are parameters of the b
      - 1560
      - refresh tick period (3.9 us), 780 while the stack is hot
 
+The registers hold 8 bits (10 for TIM_RFCPB and TIM_RFCAB), but the schedulers use at most 63 cycles
+of every spacing other than tRFCpb and tRFCab. WL + 2 + tWR and WL + 2 + tWTR_S or tWTR_L must
+also fit, so tWR, tWTR_S and tWTR_L are at most 57. A larger value is used as 63, which is shorter
+than programmed, so software must not write one. tRC - tRP is used when it exceeds tRAS, and tRCD
+when it exceeds both, so a bank is never precharged within tRCD of its ACT.
+
 Bank states are checked as well. ACT goes only to a closed bank and PRE only to an open one. PREA is
 legal with any banks open. RD and WR go only to an open bank and address its open row. REFpb goes
 only to a closed bank and REFab only when every bank is closed. Each bus carries at most one command
@@ -509,8 +530,8 @@ per cycle.
 Refresh
 ~~~~~~~
 
-Each stack has a tick counter. It is held at 0 while CTRL bit 0 is clear or the stack's
-``hbm_phy_ready`` is low. Otherwise it counts one per cycle, and in the cycle it reaches period - 1
+Each stack has a tick counter. It is held at 0 while CTRL bit 0 is clear, while the stack's
+``hbm_phy_ready`` is low, and during the stack's reset recovery (see Clock and reset). Otherwise it counts one per cycle, and in the cycle it reaches period - 1
 a tick fires and the counter returns to 0 (it also returns to 0 if it already exceeds period - 1 when
 the period halves). The period is REF_TREFI, or REF_TREFI / 2 (rounded down) while the stack is hot.
 
@@ -521,7 +542,26 @@ exceeds the postponement limit and that its negative never exceeds the pull-in l
 up to two cycles away from the block's, so the model applies the bounds with that tolerance.
 
 The block refreshes idle banks (no queued request) with REFpb, round-robin, and pulls a bank in only
-while its owed count is above one more than minus the pull-in limit. A busy bank is postponed. When
+while its owed count is above one more than minus the pull-in limit. A busy bank is postponed.
+
+Unforced REFpbs, pull-ins included, are paced so that the banks that owe a refresh after a tick are
+not all refreshed together:
+
+* Each stack has a pace counter that is held at 0 like the tick counter. It counts one per cycle,
+  and in the cycle it reaches P - 1 (or exceeds it) a pace pulse fires and the counter returns
+  to 0. P is REF_TREFI / 16, or REF_TREFI / 32 while the stack is hot, rounded down. REF_TREFI
+  must be at least 32.
+* PC p of a stack (p counted within the stack) receives that pulse 3p cycles later.
+* A PC holds up to two pace credits. A pulse adds one, and every REFpb outside a forced refresh
+  takes one. A bank that owes one refresh or fewer is refreshed only while the PC holds two, which
+  keeps one in reserve for a bank that was postponed. The PRE that closes an idle bank for its
+  REFpb obeys the same rule.
+* A PC has two refresh timers, so at most two of its banks are inside tRFCpb at once. With the
+  credits, no more than 2 + ceil(tRFCpb / P) are, whichever bound is lower.
+
+PREA and REFab of a forced refresh ignore the pace. Where the registers ask for more REFpbs than
+two timers can serve (16 x tRFCpb / 2 above the tick period), the forced REFab keeps every bank
+inside its postponement limit. When
 any bank's owed count reaches the postponement limit, the PC stops issuing new ACT, RD and WR,
 precharges every bank and issues one REFab, and it never issues a second REFab before another tick.
 CNT_REFPB and CNT_REFAB count these commands.
@@ -532,8 +572,13 @@ Scheduling parameters
 The PC scheduler stays in read mode until the queued write count reaches the high watermark, a write
 passes the age cap, no read is eligible, or the lane's write pool holds 12 or more of its 16 lines.
 It enters write mode only when some write can issue, and returns to reads at the low watermark,
-when a read passes the age cap, or after 15 cycles in which no write could issue. The oldest entry of a
-queue is issued ahead of row hits once it has waited the age cap.
+when a read passes the age cap, or after 15 cycles in which no write could issue.
+
+An entry passes the age cap (is aged) between H + 2 and 2H + 1 cycles after the cycle in which it
+was enqueued, with H = max(age cap / 2, 1) rounded down. While any entry of a queue is aged, the
+queue issues only aged entries, row hits or not, oldest first and in either direction. The switch
+to writes on an aged write applies only while no read is aged, and the switch to reads on an aged
+read only while no write is aged. With both aged the mode holds.
 
 Where requests meet
 -------------------

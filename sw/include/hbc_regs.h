@@ -103,12 +103,22 @@
 #define HBC_TIM_RFCPB_RESET         64u
 #define HBC_TIM_RFCAB_RESET         140u
 #define HBC_TIM_RREFD_RESET         4u
+/* The schedulers use at most 63 cycles of any spacing other than tRFCpb and tRFCab, and
+   WL + 2 + tWR and WL + 2 + tWTR must fit too. A larger value is used as 63. */
+#define HBC_TIM_SPACING_MAX         63u
+#define HBC_TIM_WR_MAX              57u /* also TIM_WTR_S and TIM_WTR_L */
+
+/* RESET RECOVERY */
+/* After a block reset no PC issues a command for this many cycles with its stack's PHY ready,
+   and the tick counter is held meanwhile. Then each PC issues one PREA. */
+#define HBC_RESET_RECOVERY_CYCLES   1024u
 
 /* REFRESH AND SCHEDULER */
 #define HBC_REF_TREFI               0x180u
 #define HBC_REF_TREFI_SHIFT         0u
 #define HBC_REF_TREFI_MASK          0x0000FFFFu
 #define HBC_REF_TREFI_RESET         1560u
+#define HBC_REF_TREFI_MIN           32u /* refresh pace period REF_TREFI / 32 while hot */
 
 #define HBC_REF_LIMITS                0x184u
 #define HBC_REF_LIMITS_POSTPONE_SHIFT 0u
@@ -124,6 +134,10 @@
 #define HBC_SCHED_CTRL_WRITE_LOW_MASK   0x00001F00u
 #define HBC_SCHED_CTRL_AGE_CAP_SHIFT    16u
 #define HBC_SCHED_CTRL_AGE_CAP_MASK     0x03FF0000u
+/* An entry is aged between H + 2 and 2H + 1 cycles after enqueue, H = max(age cap / 2, 1). */
+#define HBC_SCHED_AGE_HALF(cap)         (((cap) / 2u) > 0u ? ((cap) / 2u) : 1u)
+#define HBC_SCHED_AGED_MIN(cap)         (HBC_SCHED_AGE_HALF(cap) + 2u)
+#define HBC_SCHED_AGED_MAX(cap)         (2u * HBC_SCHED_AGE_HALF(cap) + 1u)
 #define HBC_SCHED_CTRL_RESET                                                  \
   (((HBC_QUEUE_DEPTH / 2u) << HBC_SCHED_CTRL_WRITE_HIGH_SHIFT) |             \
    ((HBC_QUEUE_DEPTH / 8u) << HBC_SCHED_CTRL_WRITE_LOW_SHIFT) |              \
