@@ -61,7 +61,6 @@ bank state and timing history across the block reset must see no violation. The 
 restart at zero, because the PC cannot know what the DRAM was owed, so a block reset can add up to
 the postponement limit to what a bank really owes.
 
-
 ``hbm_phy_ready`` is synchronous to ``clk``. No command is issued to a stack while its input is low.
 
 Host ports
@@ -531,9 +530,9 @@ Refresh
 ~~~~~~~
 
 Each stack has a tick counter. It is held at 0 while CTRL bit 0 is clear, while the stack's
-``hbm_phy_ready`` is low, and during the stack's reset recovery (see Clock and reset). Otherwise it counts one per cycle, and in the cycle it reaches period - 1
-a tick fires and the counter returns to 0 (it also returns to 0 if it already exceeds period - 1 when
-the period halves). The period is REF_TREFI, or REF_TREFI / 2 (rounded down) while the stack is hot.
+``hbm_phy_ready`` is low, and during the stack's reset recovery (see Clock and reset). Otherwise it
+counts one per cycle, and in the cycle it reaches period - 1 a tick fires and the counter returns
+to 0 (it also returns to 0 if it already exceeds period - 1 when the period halves). The period is REF_TREFI, or REF_TREFI / 2 (rounded down) while the stack is hot.
 
 Every bank has an owed count, 0 at reset. A tick adds one to every bank of every PC of its stack,
 from the next cycle on. REFpb to a bank subtracts one from it, and REFab subtracts one from every bank
@@ -542,7 +541,10 @@ exceeds the postponement limit and that its negative never exceeds the pull-in l
 up to two cycles away from the block's, so the model applies the bounds with that tolerance.
 
 The block refreshes idle banks (no queued request) with REFpb, round-robin, and pulls a bank in only
-while its owed count is above one more than minus the pull-in limit. A busy bank is postponed.
+while its owed count is above one more than minus the pull-in limit. A busy bank is postponed. When
+any bank's owed count reaches the postponement limit, the PC stops issuing new ACT, RD and WR,
+precharges every bank and issues one REFab, and it never issues a second REFab before another tick.
+CNT_REFPB and CNT_REFAB count these commands.
 
 Unforced REFpbs, pull-ins included, are paced so that the banks that owe a refresh after a tick are
 not all refreshed together:
@@ -559,12 +561,9 @@ not all refreshed together:
 * A PC has two refresh timers, so at most two of its banks are inside tRFCpb at once. With the
   credits, no more than 2 + ceil(tRFCpb / P) are, whichever bound is lower.
 
-PREA and REFab of a forced refresh ignore the pace. Where the registers ask for more REFpbs than
-two timers can serve (16 x tRFCpb / 2 above the tick period), the forced REFab keeps every bank
-inside its postponement limit. When
-any bank's owed count reaches the postponement limit, the PC stops issuing new ACT, RD and WR,
-precharges every bank and issues one REFab, and it never issues a second REFab before another tick.
-CNT_REFPB and CNT_REFAB count these commands.
+PREA and REFab of a forced refresh ignore the pace. Where the tick period is below 8 x tRFCpb, two
+timers cannot serve 16 REFpbs per tick, and the forced REFab keeps every bank inside its
+postponement limit.
 
 Scheduling parameters
 ~~~~~~~~~~~~~~~~~~~~~
