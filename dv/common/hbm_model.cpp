@@ -70,6 +70,10 @@ void HbmPcModel::reset() {
   last_pre_any_ = kNever;
   last_refpb_any_ = kNever;
   last_refab_ = kNever;
+  reset_controller();
+}
+
+void HbmPcModel::reset_controller() {
   col_row_ = -1;
 
   clear_credits();
@@ -98,11 +102,6 @@ void HbmPcModel::clear_credits() {
   pending_writes_.clear();
   rdata_valid_ = false;
   rdata_.fill(0);
-}
-
-void HbmPcModel::restart_controller() {
-  clear_credits();
-  col_row_ = -1;
 }
 
 uint64_t HbmPcModel::refresh_overlap(int bank, uint64_t from, uint64_t to) const {
@@ -510,8 +509,9 @@ void HbmPcModel::check_bounds(int64_t t) {
 }
 
 // TICK AND HOT FLAG
-HbmTickModel::HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis)
-    : trefi_(trefi), hot_threshold_(hot_threshold), hysteresis_(hysteresis) {
+HbmTickModel::HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis,
+                           int recovery_cycles)
+    : trefi_(trefi), hot_threshold_(hot_threshold), hysteresis_(hysteresis), recovery_cycles_(recovery_cycles) {
   reset();
 }
 
@@ -519,12 +519,14 @@ void HbmTickModel::reset() {
   sync1_ = sync2_ = last_ = code_ = 0;
   hot_ = false;
   counter_ = 0;
+  ready_seen_ = 0;
 }
 
 bool HbmTickModel::edge(bool refresh_enable, bool phy_ready, uint8_t temperature) {
   bool tick = false;
   int period = hot_ ? (*trefi_ >> 1) : *trefi_;
-  if (!refresh_enable || !phy_ready) {
+  if (phy_ready && ready_seen_ <= recovery_cycles_) ready_seen_++;
+  if (!refresh_enable || !phy_ready || !recovered()) {
     counter_ = 0;
   } else if (counter_ == period - 1) {
     tick = true;

@@ -46,11 +46,6 @@ class HbmPcModel {
   // Banks closed, timing history and refresh credits cleared. Contents are kept.
   void reset();
 
-  // Reset of the controller alone. The DRAM keeps its open rows, the timers of commands already
-  // issued and its contents, while the refresh credits and the data in flight are cleared with the
-  // controller's own state.
-  void restart_controller();
-
   // A PRE to a closed bank is a no-op for the DRAM. It is flagged unless this is set.
   bool pre_to_closed_legal = false;
 
@@ -59,6 +54,10 @@ class HbmPcModel {
   // limit against a later tick still shows up.
   bool deadline_check = false;
   void deadline_tick() { pending_deadline_ticks_++; }
+
+  // A block reset that leaves the DRAM running. Bank state and timing history are kept, and the
+  // refresh credits, data still due and counters are cleared, with the controller's own state.
+  void reset_controller();
 
   // One owed refresh for every bank. Call it after edge() of the tick cycle, so it counts from the
   // next edge on.
@@ -201,7 +200,11 @@ class HbmPcModel {
 // RTL must.
 class HbmTickModel {
  public:
-  HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis);
+  // The counter is also held until recovery_cycles cycles with the PHY ready have passed since
+  // reset, as the block holds it during its reset recovery.
+  static const int kRecoveryCycles = 1024;
+  HbmTickModel(const int* trefi, const int* hot_threshold, const int* hysteresis,
+               int recovery_cycles = kRecoveryCycles);
   void reset();
   // A counter already past the halved period fires a tick at once instead of returning to 0
   // without one.
@@ -211,14 +214,17 @@ class HbmTickModel {
   bool hot() const { return hot_; }
   uint8_t code() const { return code_; }
   int counter() const { return counter_; }
+  bool recovered() const { return ready_seen_ > recovery_cycles_; }
 
  private:
   const int* trefi_;
   const int* hot_threshold_;
   const int* hysteresis_;
+  int recovery_cycles_;
   uint8_t sync1_, sync2_, last_, code_;
   bool hot_;
   int counter_;
+  int ready_seen_;
 };
 
 // Deadline of the next tick of one stack. It is due one cool period after the last tick and, while

@@ -472,7 +472,7 @@ void tick_rules() {
   int trefi = 1560;
   int threshold = 192;
   int hysteresis = 16;
-  HbmTickModel tick(&trefi, &threshold, &hysteresis);
+  HbmTickModel tick(&trefi, &threshold, &hysteresis, 0);
 
   std::vector<int> fired;
   for (int c = 0; c < 4000; c++) {
@@ -553,7 +553,7 @@ void restart_rules() {
   Script open_row(HbmTiming::defaults());
   open_row.act(0, 3, 5);
   open_row.run(30);
-  open_row.model().restart_controller();
+  open_row.model().reset_controller();
   open_row.act(31, 3, 7);
   open_row.run(60);
   report("restart keeps the open row", open_row.model().rule_count("bank_state") == 1,
@@ -562,7 +562,7 @@ void restart_rules() {
   Script refresh(HbmTiming::defaults());
   refresh.row(10, HBM_ROW_REFPB, 4);
   refresh.run(30);
-  refresh.model().restart_controller();
+  refresh.model().reset_controller();
   refresh.act(40, 4, 0);
   refresh.run(80);
   report("restart keeps tRFCpb", refresh.model().rule_count("tRFCpb") == 1, "ACT inside tRFCpb not flagged");
@@ -570,7 +570,7 @@ void restart_rules() {
   Script credits(HbmTiming::defaults());
   for (int i = 0; i < 8; i++) credits.tick(10 + 10 * i);
   credits.run(100);
-  credits.model().restart_controller();
+  credits.model().reset_controller();
   credits.tick(101);
   credits.run(120);
   report("restart clears credits", credits.model().owed(0) == 1 && credits.model().violations() == 0,

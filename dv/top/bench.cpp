@@ -324,7 +324,7 @@ void TopBench::assert_reset() {
   hysteresis = 16;
   for (auto& pc : pcs) {
     if (keep_hbm_state) {
-      pc->restart_controller();
+      pc->reset_controller();
     } else {
       pc->reset();
     }
