@@ -10,7 +10,7 @@ module hbc_ingress_wr_chk
     input logic          [WR_BURST_W-1:0]                           rec_head_q,
     input logic          [WR_BURST_W-1:0]                           rec_tail_q,
     input logic          [  WR_BURST_W:0]                           rec_count_q,
-    input logic          [ WR_BURSTS-1:0][$clog2(NUM_STACKS+2)-1:0] adm_count,
+    input logic          [ WR_BURSTS-1:0][$clog2(NUM_STACKS+3)-1:0] adm_count,  // stacks, error completion and revoke
     input logic                                                     dec_take,
     input logic                                                     b_load,
     input logic                                                     spl_valid_q,
