@@ -17,10 +17,9 @@ module hbc_pc_sched_cov
     input logic                          evt_refab,
     input logic          [    DEPTH-1:0] entry_valid_q,
     input logic                          mode_write_q,
-    input logic                          s1_aged_q,
+    input logic                          s1_any_aged_q,
     input logic                          s1_rd_live_q,
     input logic                          s1_wr_live_q,
-    input logic                          oldest_issued,
     input logic                          aged_write,
     input logic                          aged_read,
     input logic          [  WATER_W-1:0] write_level,
@@ -86,8 +85,9 @@ module hbc_pc_sched_cov
   cover property (@(posedge clk) mode_write_q && aged_read);
 
   // AGE CAP
+  // While an entry is aged only aged entries are eligible, so this command is an aged one.
   cov_age_cap :
-  cover property (@(posedge clk) s1_aged_q && oldest_issued);
+  cover property (@(posedge clk) s1_any_aged_q && col_cmd.valid);
 
   // ROW HITS AGAINST A DUE REFRESH
   logic signed [CMP_W-1:0] col_owed;

@@ -14,7 +14,6 @@ module hbc_refresh_cov
     input logic                     ref_issue,
     input hbc_row_op_e              ref_op,
     input logic                     force_q,
-    input logic                     scan_ahead,
     input logic signed [ CMP_W-1:0] scan_owed,
     input logic        [OWED_W-1:0] owed_base_q,
     input logic        [OWED_W-1:0] paid_q      [NUM_BANKS]
@@ -22,7 +21,7 @@ module hbc_refresh_cov
 
   // PULL-IN AND POSTPONEMENT
   cov_refpb_pullin :
-  cover property (@(posedge clk) ref_issue && (ref_op == ROW_REFPB) && scan_ahead);
+  cover property (@(posedge clk) ref_issue && (ref_op == ROW_REFPB) && (scan_owed <= CMP_W'(signed'(0))));
   cov_refpb_postponed_busy :
   cover property (@(posedge clk) ref_enable && !force_q && scan_busy && (scan_owed > CMP_W'(signed'(0))));
   cov_refpb_postpone_limit_busy :
