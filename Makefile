@@ -7,7 +7,7 @@ JOBS        ?= $(shell nproc)
 COVERAGE    ?= 1
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab formal synth-pc synth model clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth-pc synth model clean
 
 all: lint test elab
 
@@ -45,6 +45,10 @@ elab:
 # FORMAL PROOFS
 formal:
 	bash formal/run.sh $(BUILD_DIR)/formal
+
+# MUTANTS
+mutants:
+	JOBS=$(JOBS) bash mutants/run.sh
 
 # SYNTHESIS
 synth-pc:

@@ -1,0 +1,296 @@
+#!/usr/bin/env bash
+set -uo pipefail
+cd "$(dirname "$0")/.."
+root=$PWD
+table=$root/mutants/mutants.tsv
+out=$root/${MUTANT_OUT:-build/mutants}
+jobs=${JOBS:-$(nproc)}
+build_limit=${MUTANT_BUILD_LIMIT:-1800}  # seconds
+test_limit=${MUTANT_TEST_LIMIT:-900}     # seconds
+max_waived=2
+
+# CCACHE
+# Every copy has the same layout, and the top-level benches read the checkers from the working tree,
+# so the generated code of an unchanged module is the same in every copy and hits the cache.
+export CCACHE_BASEDIR=$out
+export CCACHE_DIR=${CCACHE_DIR:-$out/ccache}
+make_jobs=${MUTANT_MAKE_JOBS:-1}
+checkers=$(sed "s|^|$root/|" "$root/rtl/hbc_chk.f" | grep '\.sv$' | tr '\n' ' ')
+
+# TABLE
+# Columns: id, class, file:line, old line, new line, test, result. Leading blanks are not part of
+# the old and new text, and the copy keeps the indentation of the original line.
+row_of() {
+  awk -F'\t' -v id="$1" 'NR > 1 && $1 == id' "$table"
+}
+
+# COPY OF THE RTL
+# A mutant is applied at its line when that line still reads as the old text, otherwise at the one
+# line of the file that does. Anything else means the table no longer fits the RTL.
+make_copy() {
+  local dir=$1 location=${2:-} old=${3:-} new=${4:-}
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$root/rtl" "$dir/rtl"
+  ln -s "$root/dv" "$dir/dv"
+  ln -s "$root/sw" "$dir/sw"
+  [ -z "$location" ] && return 0
+
+  local file=${location%%:*} line=${location##*:}
+  local target=$dir/$file
+  local lines=() trimmed index found=() i
+  mapfile -t lines <"$target"
+  for i in "${!lines[@]}"; do
+    trimmed="${lines[$i]#"${lines[$i]%%[![:space:]]*}"}"
+    [ "$trimmed" = "$old" ] && found+=("$i")
+  done
+  index=$((line - 1))
+  trimmed="${lines[$index]#"${lines[$index]%%[![:space:]]*}"}"
+  if [ "$trimmed" != "$old" ]; then
+    if [ "${#found[@]}" -ne 1 ]; then
+      echo "old text found on ${#found[@]} lines of $file, none of them line $line"
+      return 1
+    fi
+    echo "note: old text of $location is now at line $((found[0] + 1))"
+    index=${found[0]}
+  fi
+  local indent="${lines[$index]%%[![:space:]]*}"
+  lines[$index]="$indent$new"
+  printf '%s\n' "${lines[@]}" >"$target"
+  if [ "$(diff "$root/$file" "$target" | grep -c '^[<>]')" -ne 2 ]; then
+    echo "copy of $file differs from the original in more than one line"
+    return 1
+  fi
+}
+
+# BENCHES
+# A test is named as bench/build, the case and an optional seed (top/small random_traffic 11).
+limited() {
+  timeout "$build_limit" "$@"
+}
+
+build_bench() {
+  local dir=$1 bench=$2 build=$3
+  case $bench in
+    sched) limited make -s -C "$root/dv/sched" ROOT="$dir" OUT="$dir/out" JOBS="$make_jobs" "$dir/out/$build/Vhbc_pc_sched_tb" ;;
+    regs) limited make -s -C "$root/dv/regs" ROOT="$dir" OUT="$dir/out" JOBS="$make_jobs" "$dir/out/$build/hbc_regs_test" ;;
+    mig) limited make -s -C "$root/dv/mig" ROOT="$dir" OUT="$dir/out" JOBS="$make_jobs" "$dir/out/$build/Vhbc_migrate" ;;
+    map) limited make -s -C "$root/dv/mig" ROOT="$dir" OUT="$dir/out" JOBS="$make_jobs" "$dir/out/map_$build/Vhbc_addr_map" ;;
+    thermal) limited make -s -C "$root/dv/thermal" ROOT="$dir" OUT="$dir/out" JOBS="$make_jobs" "$dir/out/$build/Vhbc_thermal_tb" ;;
+    top) limited make -s -C "$root/dv/top" ROOT="$dir" BUILD="$build" JOBS="$make_jobs" CHECKERS="$checkers" build ;;
+    top_mig)
+      limited make -s -C "$root/dv/top" ROOT="$dir" BUILD="$build" JOBS="$make_jobs" CHECKERS="$checkers" build &&
+        limited make -s -C "$root/dv/top_mig" ROOT="$dir" BUILD="$build" JOBS="$make_jobs" CHECKERS="$checkers" build ;;
+    *) echo "unknown bench $bench"; return 1 ;;
+  esac
+}
+
+# Prints the line that reports the named case in the log of its run.
+run_bench() {
+  local dir=$1 bench=$2 build=$3 name=$4 seed=$5
+  local seed_arg=${seed:+--seed=$seed}
+  case $bench in
+    sched) timeout "$test_limit" "$dir/out/$build/Vhbc_pc_sched_tb" --build="$build" --test="$name" $seed_arg ;;
+    regs) timeout "$test_limit" "$dir/out/$build/hbc_regs_test" +verilator+rand+reset+2 ;;
+    mig) timeout "$test_limit" "$dir/out/$build/Vhbc_migrate" ${seed_arg:---seed=1} +verilator+rand+reset+2 ;;
+    map) timeout "$test_limit" "$dir/out/map_$build/Vhbc_addr_map" ${seed_arg:---seed=1} +verilator+rand+reset+2 ;;
+    thermal) timeout "$test_limit" "$dir/out/$build/Vhbc_thermal_tb" ${seed_arg:---seed=1} --test="$name" ;;
+    top) timeout "$test_limit" "$dir/build/top/$build/hbc_top_tb" +test="$name" +seed="${seed:-1}" ;;
+    top_mig) timeout "$test_limit" "$dir/build/top_mig/$build/hbc_top_mig_tb" +test="$name" +seed="${seed:-1}" ;;
+  esac
+}
+
+case_pattern() {
+  local bench=$1 build=$2 name=$3
+  case $bench in
+    sched) echo "^(PASS|FAIL) $build $name:" ;;
+    regs) echo "^(PASS|FAIL) regs\.$build\.$name " ;;
+    mig | map) echo "^(PASS|FAIL) mig_${build}_$name " ;;
+    thermal) echo "^(PASS|FAIL) thermal_${build}_$name " ;;
+    top) echo "^(PASS|FAIL) $build\.$name[ :]" ;;
+    top_mig) echo "^(PASS|FAIL) top_mig_(small_)?$name([ :]|$)" ;;
+  esac
+}
+
+# VERDICT OF ONE RUN
+# Written as verdict, how and detail. A kill is a failing case, an assertion or a watchdog, and a
+# build error, a crash or a time-out is never one.
+judge() {
+  local log=$1 rc=$2 pattern=$3 line
+  line=$(grep -E "$pattern" "$log" | head -n 1)
+  if [ "$rc" -eq 124 ]; then
+    printf 'error\ttime-out\tno result within %s s\n' "$test_limit"
+  elif grep -qE 'Assertion failed|%Error: [^ ]*\.sv:[0-9]+' "$log" && [[ "$line" != PASS* ]]; then
+    printf 'killed\tassertion\t%s\n' "$(grep -m 1 -E 'Assertion failed|%Error: [^ ]*\.sv:[0-9]+' "$log" | cut -c1-160)"
+  elif [[ "$line" == FAIL* ]]; then
+    if grep -qiE 'watchdog|no progress|PREADY low' <<<"$line"; then
+      printf 'killed\twatchdog\t%s\n' "$(cut -c1-160 <<<"$line")"
+    else
+      printf 'killed\tmismatch\t%s\n' "$(cut -c1-160 <<<"$line")"
+    fi
+  elif [[ "$line" == PASS* ]]; then
+    printf 'survived\t-\t%s\n' "$(cut -c1-160 <<<"$line")"
+  else
+    printf 'error\tno result\texit %s, %s\n' "$rc" "$(tail -n 1 "$log" | cut -c1-120)"
+  fi
+}
+
+# EQUIVALENCE
+# The mutated module is checked against the original with eqy, from the small build's packages.
+run_eqy() {
+  local dir=$1 location=$2
+  local file=${location%%:*} module
+  module=$(basename "$file" .sv)
+  local packages="rtl/cfg_small/hbc_cfg_pkg.sv rtl/hbc_pkg.sv rtl/hbc_ingress_pkg.sv rtl/hbc_regs_pkg.sv"
+  local prims
+  prims=$(ls rtl/prim/*.sv | grep -vx "$file" | tr '\n' ' ')
+  mkdir -p "$dir/eqy"
+  cat >"$dir/eqy/check.eqy" <<EOF
+[gold]
+read_slang --top $module $(for f in $packages $prims $file; do echo -n "$root/$f "; done)
+prep -top $module
+
+[gate]
+read_slang --top $module $(for f in $packages $prims $file; do echo -n "$dir/$f "; done)
+prep -top $module
+
+[strategy sat]
+use sat
+depth 10
+EOF
+  (cd "$dir/eqy" && timeout "$build_limit" eqy -f check.eqy >eqy.log 2>&1)
+}
+
+# ONE JOB
+# A job is a mutant id, or base-<bench>-<build> for the unmutated run of every case a bench is named
+# with in the table.
+job() {
+  local id=$1 dir=$out/$1
+  local result=$dir/result
+  local bench build location old new test recorded name seed rc
+  mkdir -p "$dir"
+  : >"$dir/job.log"
+
+  if [[ "$id" == base-* ]]; then
+    bench=${id#base-}
+    build=${bench#*-}
+    bench=${bench%-*}
+    make_copy "$dir" >>"$dir/job.log" 2>&1
+  else
+    IFS=$'\t' read -r _ _ location old new test recorded <<<"$(row_of "$id")"
+    read -r bench name seed <<<"$test"
+    build=${bench#*/}
+    bench=${bench%/*}
+    if ! make_copy "$dir" "$location" "$old" "$new" >>"$dir/job.log" 2>&1; then
+      printf 'error\tnot applied\t%s\n' "$(tail -n 1 "$dir/job.log")" >"$result"
+      return
+    fi
+    if [[ "$recorded" == equivalent* ]]; then
+      if run_eqy "$dir" "$location"; then
+        printf 'equivalent\teqy\tproved equal to the original\n' >"$result"
+      else
+        printf 'error\teqy\tno proof, see %s\n' "$dir/eqy/eqy.log" >"$result"
+      fi
+      return
+    fi
+  fi
+
+  if ! build_bench "$dir" "$bench" "$build" >"$dir/build.log" 2>&1; then
+    printf 'error\tbuild\tsee %s\n' "$dir/build.log" >"$result"
+    return
+  fi
+
+  if [[ "$id" == base-* ]]; then
+    : >"$result"
+    while IFS=$'\t' read -r name seed; do
+      local log=$dir/$name.${seed:-0}.log
+      run_bench "$dir" "$bench" "$build" "$name" "$seed" >"$log" 2>&1
+      rc=$?
+      printf '%s\t%s\t%s\n' "$name" "${seed:--}" "$(judge "$log" "$rc" "$(case_pattern "$bench" "$build" "$name")")" >>"$result"
+    done < <(awk -F'\t' 'NR > 1 {print $6}' "$table" | awk -v b="$bench/$build" '$1 == b {print $2 "\t" $3}' | sort -u)
+    return
+  fi
+
+  run_bench "$dir" "$bench" "$build" "$name" "$seed" >"$dir/test.log" 2>&1
+  rc=$?
+  judge "$dir/test.log" "$rc" "$(case_pattern "$bench" "$build" "$name")" >"$result"
+}
+
+if [ "${1:-}" = "--job" ]; then
+  started=$SECONDS
+  job "$2"
+  echo "$((SECONDS - started))" >"$out/$2/seconds"
+  exit 0
+fi
+
+# RUN ALL
+# The unmutated top-level builds go first and alone, with every job slot given to make, to fill the
+# cache that the top-level mutants then hit.
+[ -f "$table" ] || { echo "FAIL mutants: no table at $table"; exit 1; }
+mkdir -p "$out"
+ids=$(awk -F'\t' 'NR > 1 && $1 != "" {print $1}' "$table")
+[ -n "${MUTANTS:-}" ] && ids=$MUTANTS
+bases=$(for id in $ids; do row_of "$id"; done | awk -F'\t' '{split($6, t, " "); split(t[1], b, "/"); print "base-" b[1] "-" b[2]}' | sort -u)
+top_bases=$(printf '%s\n' $bases | grep '^base-top' || true)
+rest=$( (for id in $bases $ids; do
+  grep -qxF -- "$id" <<<"$top_bases" && continue
+  case "$id $(row_of "$id" | cut -f6)" in
+    *" top"*) echo "0 $id" ;;
+    *) echo "1 $id" ;;
+  esac
+done) | sort -s -k1,1n | cut -d' ' -f2)
+
+start=$SECONDS
+echo "mutants: $(wc -w <<<"$ids") mutants and $(wc -w <<<"$bases") unmutated benches, $jobs at a time"
+for base in $top_bases; do
+  MUTANT_MAKE_JOBS=$jobs bash "$root/mutants/run.sh" --job "$base"
+done
+printf '%s\n' $rest | xargs -P "$jobs" -I{} bash "$root/mutants/run.sh" --job {}
+
+# REPORT
+passed=0
+failed=0
+waived=0
+
+for base in $bases; do
+  while IFS=$'\t' read -r name seed verdict how detail; do
+    if [ "$verdict" = "survived" ]; then
+      echo "PASS $base $name $seed: unmutated case passes"
+      passed=$((passed + 1))
+    else
+      echo "FAIL $base $name $seed: unmutated case $verdict ($how) $detail"
+      failed=$((failed + 1))
+    fi
+  done <"$out/$base/result"
+  if [ ! -s "$out/$base/result" ]; then
+    echo "FAIL $base: $(cat "$out/$base/result" 2>/dev/null || echo 'no result')"
+    failed=$((failed + 1))
+  fi
+done
+
+for id in $ids; do
+  IFS=$'\t' read -r _ class location _ _ test recorded <<<"$(row_of "$id")"
+  IFS=$'\t' read -r verdict how detail <"$out/$id/result" 2>/dev/null || verdict=error how="no result" detail=""
+  summary="$id $class $location [$test] $verdict ($how, $(cat "$out/$id/seconds" 2>/dev/null) s): $detail"
+  case "$recorded:$verdict" in
+    killed*:killed | equivalent*:equivalent)
+      echo "PASS $summary"
+      passed=$((passed + 1)) ;;
+    waived*:survived)
+      echo "PASS $summary, waived in the table"
+      waived=$((waived + 1))
+      passed=$((passed + 1)) ;;
+    *)
+      echo "FAIL $summary, table says $recorded"
+      failed=$((failed + 1)) ;;
+  esac
+done
+
+if [ "$waived" -gt "$max_waived" ]; then
+  echo "FAIL mutants: $waived waived, at most $max_waived allowed"
+  failed=$((failed + 1))
+fi
+
+echo "mutants: $((SECONDS - start)) s wall with $jobs jobs"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
