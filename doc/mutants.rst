@@ -107,10 +107,14 @@ Notes on the draw
 -----------------
 
 * All 30 drawn mutants built, so no line was replaced.
-* Rows 7, 23 and 29 widen a part-select past the width of the field it is assigned to, so the
-  extra bits are cut off again. Row 24 changes ``>`` to ``>=`` where both arms give 0 at equality.
-  Row 20 changes the stack select of the address map, which has one stack in the small build.
-  These rows are claimed equivalent and are proved with eqy.
+* Row 24 changes ``>`` to ``>=`` where both arms give 0 at equality, and eqy proves it equal to
+  the original.
+* Rows 23 and 29 widen a part-select past the width of the field it is assigned to, so the extra
+  bits are cut off again. They are claimed equivalent, but the eqy proof of ``hbc_regs`` did not
+  finish within 300 s in our run, so they are not proved yet.
+* Row 7 also widens a part-select, but past the end of its source. Verilator accepts that with a
+  warning and slang rejects it, so eqy cannot read the mutant. Row 20 changes the stack select of
+  the address map, and eqy found it not equal at module level. Both survive their bench.
 * Row 4 changes ``hbc_region_line`` in ``hbc_pkg``, which only the migration engine calls. It
   survived every test of the small top-level list, because none of them moves a bucket, so it was
   run in ``dv/mig``, the bench of the one unit that calls it. This departs from the bench rule.
@@ -122,10 +126,11 @@ Notes on the draw
 * Row 19 is waived. It stops the round-robin pointer of the error-response arbiter in the ingress,
   which then serves the error channels in a fixed order. Every response still returns with the
   right code, and no bench checks the order of error responses between channels.
-* Rows 17 and 28 survive every test of their bench and are not resolved. Row 17 stops the address
+* Rows 17 and 28 survive every test of their bench and are not resolved either. Row 17 stops the address
   map from choosing the staging table, and the map bench never looks up a line through it. Row 28
   makes a read of REGION_STACK return the next region's base, and the register bench does not
-  catch it. Both need a new test, so ``make mutants`` fails on them until one is written.
+  catch it. Both need a new test. Until rows 7, 17, 20, 23, 28 and 29 are resolved,
+  ``make mutants`` fails.
 
 Cost
 ----

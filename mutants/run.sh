@@ -136,22 +136,20 @@ judge() {
 }
 
 # EQUIVALENCE
-# The mutated module is checked against the original with eqy, from the small build's packages.
+# The mutated module is checked against the original with eqy, from the small build's file list.
 run_eqy() {
   local dir=$1 location=$2
-  local file=${location%%:*} module
+  local file=${location%%:*} module sources
   module=$(basename "$file" .sv)
-  local packages="rtl/cfg_small/hbc_cfg_pkg.sv rtl/hbc_pkg.sv rtl/hbc_ingress_pkg.sv rtl/hbc_regs_pkg.sv"
-  local prims
-  prims=$(ls rtl/prim/*.sv | grep -vx "$file" | tr '\n' ' ')
+  sources=$(grep '\.sv$' "$root/rtl/hbc_small.f")
   mkdir -p "$dir/eqy"
   cat >"$dir/eqy/check.eqy" <<EOF
 [gold]
-read_slang --top $module $(for f in $packages $prims $file; do echo -n "$root/$f "; done)
+read_slang --top $module $(for f in $sources; do echo -n "$root/$f "; done)
 prep -top $module
 
 [gate]
-read_slang --top $module $(for f in $packages $prims $file; do echo -n "$dir/$f "; done)
+read_slang --top $module $(for f in $sources; do echo -n "$dir/$f "; done)
 prep -top $module
 
 [strategy sat]
