@@ -80,3 +80,55 @@ covers the finding. Test names are those printed by ``make test`` unless a make 
      - high
      - No scheduling order removes it. Refresh goes to idle banks, ready reads return oldest first, and the target is measured on the bandwidth workload it is paired with. The light-load figure is reported beside it, and a miss is listed as a known issue.
      - perf_full (p99 0% above refresh off) and perf_half (+20%, listed as a known issue)
+
+Later review cases
+------------------
+
+A second review worked further cases through the plan, and the scheduler redesign for area had its
+budget recomputed by a reviewer who had no part in it. Each case was first run as a test or check
+against the RTL of that time. The last column names what covers it now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 28 20
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 14
+     - A host write to the last moving bucket reads both table entries in stage 3 in the cycle of the swap pulse. Staging becomes current at the next edge and, in the plan, the engine goes idle, so stage 4 takes the old slot. The write is answered OKAY in the abandoned slot and later reads return old data.
+     - high
+     - Already handled in the RTL, and now stated. The engine stays active with every bucket done for two cycles after the swap pulse, and a request waiting in stage 3 reads both entries again every cycle. At a start the tables are locked from the MIG_CTRL write and the walk opens with no hold, so there is no start window.
+     - mig_*_map_swap and mig_*_map_start (address map alone, every cycle offset), top_mig_swap_stream, top_mig_swap_tail, assertions a_entry_of_this_cycle, a_swap_tail and a_start_clean
+   * - 15
+     - Port 0 sends an AW to its granule and holds its W beats. Software moves the granule to port 1, port 1 writes it and gets its B, and then port 0's beats overwrite port 1's data. A read of port 0 waiting in its map pipeline can return port 1's data. Ownership was checked once per burst.
+     - high
+     - Every line is checked again against the current extent and owner tables as it leaves the ingress, and a failing line is revoked with DECERR and counted as an isolation error. An EXTENT or OWNER write closes every ingress exit from its setup phase and holds PREADY until every line already past an exit is in its PC queue. It never waits on a host channel.
+     - isolation_reassign, isolation_revoke, register case extent_fence, formal_ingress_isolation (``make formal``), assertions map_rd_owned, map_wr_owned and exit_closed
+   * - 16
+     - After a common tick every bank of an idle PC owes a refresh. Idle banks got REFpb back to back, so all 16 banks of a PC were inside tRFCpb at once (measured on the previous RTL), and queues behind them filled.
+     - medium
+     - Unforced REFpbs, pull-ins included, are paced at one per REF_TREFI / 16 (REF_TREFI / 32 while hot) per PC, from one pace counter per stack with a different phase in each PC. Two credits, one kept for a postponed bank, and two shared refresh timers.
+     - sched_refpb_pacing (both builds, at most 2 banks refreshing against a bound of 3), refresh_spread, refresh_hot, perf_full
+   * - 17
+     - A block reset leaves banks open or inside tRFCpb in the HBM, which is not reset. The scheduler restarted with every bank closed and sent ACT and REFpb to open banks.
+     - high
+     - After reset the PC waits 1,024 PHY-ready cycles with its stack's tick held, then issues one PREA and waits tRP before the first ACT or refresh.
+     - sched_reset_recovery, sched_rand_reset_g and reset_keeps_dram (the HBM model keeps its state across the reset), assertion a_recovery_prea_first
+   * - 18
+     - A stack turns hot at 0.9 of a cold refresh period. The tick counter restarted at 0 without a tick, so the next tick came 2.8 hot periods after the last while the DRAM needed the hot rate.
+     - high
+     - The tick fires in the first hot cycle when the count is at or past the new end.
+     - thermal_*_hot_late_in_period, thermal_*_tick_periods, tick_hot_late, assertion a_hot_deadline
+   * - 19
+     - The 8-bit temperature code passes one synchronizer per bit, so a change from 127 to 128 can be sampled for one cycle as 255 or 0. Through the hysteresis this sets or clears the hot flag falsely, and a hot stack can be refreshed at the cold rate.
+     - high
+     - A synchronized code is taken only when it equals the sample of the cycle before. The source must keep the bits of one change within half a cycle and change at most every three cycles.
+     - thermal_*_temp_skew (each changing bit skewed by up to a cycle at random), thermal_*_model_match, assertions a_code_seen_twice and a_hot_held
+   * - 20
+     - The scheduler area budget gave the per-bank state 960 cells. Sixteen 6-bit counters with their loads alone map to 934, so the line was about 260 cells low, and the whole structure came to about 7,800 cells against the 6,000 requirement.
+     - high
+     - The split was corrected. No structure that keeps every feature and resets all control state was found under 6,000, so the target is listed as missed.
+     - ``make synth-pc`` (8,937 cells)

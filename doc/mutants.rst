@@ -70,6 +70,12 @@ connection with an expression. It leaves out comments, declarations, ports, type
 ``localparam`` and ``parameter`` lines and connections of a bare signal name. The checkers in
 ``rtl/chk`` are never drawn.
 
+That RTL predates the scheduler redesign for area, which was merged afterwards. Rows 5, 14 and 21
+name lines of the earlier ``hbc_refresh.sv``, ``hbc_pc_sched_timing.sv`` and ``hbc_pc_sched.sv``,
+and their results were obtained on that RTL. The current files no longer hold those lines, so the
+table needs a new draw on the current RTL, with the same command and rules, before ``make mutants``
+can pass. Until then ``make mutants`` is not part of CI.
+
 The shuffled stream was walked from the top with these rules, which were fixed before the draw:
 
 * A line is control when it is a condition or drives a state register, an enable, a valid, ready,
