@@ -2,7 +2,7 @@ Layout
 ======
 
 The block is laid out unit by unit with the stock OpenROAD flow on the ASAP7 PDK. The full large
-build is about two million cells, far past what the flow routes in a session, so each distinct unit
+build is about two million cells, far past what the flow routes here in a few hours, so each distinct unit
 is placed and routed on its own at the size of the build it comes from. Paths between units are
 covered by the input and output delay budget that every unit carries at its ports.
 

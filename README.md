@@ -20,44 +20,57 @@ clock, 400 MHz, ASAP7.
   (2 ports, 1 stack of 16 PCs, 8-entry queues).
 - AXI4 slave ports with INCR, WRAP and FIXED bursts of every size, W ahead of AW, 128 outstanding
   read lines per port, per-ID reordering, B in AW order.
-- Per-host extent tables of 256 MB granules and a global owner table. No host reaches another host's
-  extent, and illegal bursts get DECERR.
+- Per-host extent tables of 256 MB granules and a global owner table. Every line is checked again
+  as it leaves the ingress, so no host reaches another host's extent, even while software moves a
+  granule. EXTENT and OWNER writes complete only once every line checked against the old value is
+  in its PC queue. Illegal bursts and revoked lines get DECERR.
 - Eight regions with 64-entry weighted interleave tables, an XOR PC and bank hash, and live migration
   between tables with per-line holds, an epoch fence and a rate cap.
 - Per-PC scheduler with an age matrix, row-hit-first two-stage selection with an age cap, shared bank
-  and bank-group timing checks, and read/write batching.
-- Per-bank refresh with postpone and pull-in credits, doubled rate above the hot threshold, and forced
-  all-bank refresh when credits run out.
+  and bank-group timing checks, read/write batching and clock-gated queue payload.
+- Per-bank refresh with postpone and pull-in credits, paced REFpb with a different phase in each PC,
+  doubled rate above the hot threshold, and forced all-bank refresh when credits run out. After a
+  block reset the PCs wait out the DRAM's recovery time and precharge every bank.
+- Temperature codes are taken only when two successive synchronized samples agree.
 - 32-bit APB registers, error log, counters and an interrupt. The C header is
   `sw/include/hbc_regs.h`.
 
-The interface is specified in `doc/interface.rst`, the design in `doc/architecture.rst`, and the
-review findings and their tests in `doc/design_review.rst`.
+The interface is specified in `doc/interface.rst`, the design in `doc/architecture.rst`, the
+review findings and their tests in `doc/design_review.rst`, the tests and cover points in
+`doc/test_plan.rst`, the proofs in `doc/formal.rst`, the planted faults in `doc/mutants.rst` and
+the layout flow in `doc/layout.rst`.
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | rtl/ | SystemVerilog, file lists `hbc_large.f`, `hbc_small.f`, checkers `hbc_chk.f`, lint waivers `hbc_lint.vlt` |
-| rtl/chk/ | bound checker modules with the concurrent assertions |
+| rtl/chk/ | bound checker modules with the concurrent assertions and cover points |
 | dv/ | C++ Verilator benches, transaction-level model, HBM command model, test lists in `dv/tests/cases/` |
 | doc/ | specification in reStructuredText |
-| syn/ | elaboration, synthesis and timing scripts |
+| formal/ | SymbiYosys harnesses and task files |
+| mutants/ | mutant table and runner |
+| syn/ | elaboration, synthesis, layout and gate-level scripts |
 | model/ | Murphi models of the migration protocol |
 | sw/include/ | C register header |
 
 ## How to run
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs what it needs and runs
-`make lint test elab`.
+`make lint elab test coverage formal`.
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/hbc_lint.vlt` |
-| `make test` | every unit and top-level bench with assertions on, closing with `N passed, N failed` |
+| `make test` | every unit and top-level bench with assertions on and coverage collected, closing with `N passed, N failed` |
 | `make elab` | Yosys reads each build and fails on a latch, loop, undriven or multiply driven net |
+| `make coverage` | merges the coverage of the last `make test`, fails under 90% of line or branch points of `rtl/` or on a cover point never hit; exclusions go in `dv/coverage_waivers.txt` |
+| `make formal` | SymbiYosys proofs of the read tracker, isolation, PC scheduler and migration |
+| `make mutants` | 30 deliberate one-line RTL faults, each applied to a copy of `rtl/` and run against one named test |
 | `make synth-pc` | one PC scheduler with its refresh slice, large build, synthesized for ASAP7 and timed at 400 MHz |
 | `make synth` | the full large build synthesized for ASAP7 and timed at 400 MHz |
+| `make pnr UNIT=<unit>` | one unit through the OpenROAD flow on ASAP7 at 400 MHz, WC and BC corners (`make pnr-report` summarizes every layout) |
+| `make gate` | synthesizes the small build, checks from X in Icarus that it leaves reset with every control output known, then runs one top-level test on the netlist |
 | `make model` | the Murphi models of the migration protocol (installs `rumur`) |
 
 ## Measured results
@@ -69,37 +82,53 @@ counted.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| R beats per cycle per port, random 64 B, 2:1, all ports, hot refresh | 0.9 or more | 0.918 to 0.927 | `make test` (perf_full) |
-| W beats per cycle per port, same run | 0.45 or more | 0.459 to 0.463 | `make test` (perf_full) |
-| p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 286 against 286 cycles (0%) | `make test` (perf_full) |
-| p99 read latency at half load, hot against off | reported beside it | 101 against 84 cycles (+20%) | `make test` (perf_half) |
-| copy rate of one migration at the reset rate cap | 10% of one port or less | 0.074 lines per cycle idle, 0.042 under full host load | `make test` (top_mig_rate_cap) |
-| host bandwidth lost while that migration runs | reported | R 0.103 beats per cycle summed over the four ports (2.8%), W unchanged | `make test` (top_mig_rate_cap) |
-| PC scheduler with refresh slice, cells | under 6,000 | 11,641 | `make synth-pc` |
-| PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +418 ps | `make synth-pc` |
-| full large build, cells summed over units | none | 2.03 million | `make synth` |
-| full large build, worst setup slack of any unit at 400 MHz | 0 or more | +514 ps (PC scheduler) | `make synth` |
+| R beats per cycle per port, random 64 B, 2:1, all ports, hot refresh | 0.9 or more | PERF_R | `make test` (perf_full) |
+| W beats per cycle per port, same run | 0.45 or more | PERF_W | `make test` (perf_full) |
+| p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | PERF_P99 | `make test` (perf_full) |
+| p99 read latency at half load, hot against off | reported beside it | HALF_P99 | `make test` (perf_half) |
+| copy rate of one migration at the reset rate cap | 10% of one port or less | 0.0745 lines per cycle idle, 0.0430 under full host load | `make test` (top_mig_rate_cap) |
+| host bandwidth lost while that migration runs | reported | R 0.006 beats per cycle summed over the four ports (0.2%), W none | `make test` (top_mig_rate_cap) |
+| PC scheduler with refresh slice, cells | under 6,000 | 8,937 (missed, listed) | `make synth-pc` |
+| PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +742.9 ps | `make synth-pc` |
+| line and branch coverage of `rtl/` | 90% or more | COV_FIG | `make coverage` |
+| cover points hit | every one | COV_POINTS | `make coverage` |
+| formal tasks | every one proved | FORMAL_FIG | `make formal` |
+| mutants killed, equivalent or waived (at most 2) | 30 of 30 | 24 of 30 on the RTL before the scheduler redesign, 6 open (listed) | `make mutants` |
+| refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
+| ingress read path, 128-entry tracker, laid out | as above | after global route: 49,108 cells and 9 macros, setup +582 ps, hold +26 ps; detailed routing not finished (listed) | `make pnr UNIT=ingress_rd` |
+| small build from X in Icarus, control outputs known after reset | every one | met (536,126 cells) | `make gate` |
+| full large build, cells summed over units | none | 2.03 million, before the scheduler redesign and the ingress exit check | `make synth` |
+| full large build, worst setup slack of any unit at 400 MHz | 0 or more | +514 ps, before the same changes | `make synth` |
+| `bash .ci/run` on a clean clone, 6 cores of an 8-core machine | about 30 minutes | CI6_TIME | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | well inside 120 minutes | 48.5 minutes on 2026-12-19, at the state before the scheduler redesign was merged, with `make formal` stopping early on 55 s | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
-flattened design did not fit the session. Its own Yosys flow counts the scheduler at 12,659 cells,
-and the flow of `make synth-pc` at 11,641. Paths between units are covered by the 20% input and
-output delay budget at every unit boundary, and the top level adds no logic between units.
-The perf and migration figures come from a CI run of `make test` on the final RTL, with the bound
-checkers compiled in, and are printed in `build/test_logs/top_large.log` and `top_mig_large.log`.
+flattened design did not fit in memory here, and it was not run again after the scheduler redesign.
+`syn/synth_unit.sh` on `hbc_ingress` alone with the exit check gives 98,994 cells and +1,135 ps.
+Paths between units are covered by the 20% input and output delay budget at every unit boundary,
+and the top level adds no logic between units. The perf and migration figures are printed in
+`build/test_logs/top_large.log` and `top_mig_large.log`. The CI times were measured on a machine
+that was running other builds and a layout at the same time.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| The PC scheduler with its refresh slice is 11,641 cells against the 6,000 target. | Two restructurings took it from 14,727 to 10,938 cells. The later fixes for throughput and the shared row-hit bit added about 700. The queue payload (544 flops, each with its enable mux on ASAP7), the per-bank timers and the shared timing checker are each over 1,000 cells. |
-| p99 read latency at half load with hot refresh is 20% above refresh off. | This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. |
-| `make pnr`, `coverage`, `formal` and `mutants` are not built yet. | Not part of this work. The bound checkers carry the concurrent assertions, and the units' planted faults were run by hand, not by a make target. |
+| The PC scheduler with its refresh slice is 8,937 cells against the 6,000 target. | This is the third structure (14,727, then 11,641, then 8,937). An independent recompute of its budget found no structure under about 7,800 that keeps every feature and resets all control state. The parts that hold it up are the queue and selection logic (about 3,500 cells with 659 fan-out buffers on the enqueue request and the pick vector), the bank and bank-group timing (2,101), the enqueue compare (1,255) and the payload flops (816). `doc/architecture.rst` has the budget with each part measured. |
+| p99 read latency at half load with hot refresh is about 21% above refresh off. | This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. |
+| After a block reset the refresh credits restart at zero. | The DRAM is not reset, so refreshes it was owed before the reset and the 1,024 recovery cycles are not paid back, and a bank can pass its postponement allowance across a reset. |
+| With a tick period under 8 x tRFCpb more forced REFabs occur. | The two shared refresh timers allow two REFpbs in flight per PC. |
+| The formal scheduler tasks fail (listed in `dv/known_failures.txt`). | Their harness and property checker still read the raw timing registers, which the redesigned scheduler no longer takes, so the checker is also left out of `rtl/hbc_chk.f`. |
+| Formal depth is short of some cases. | The migration proof (depth 10) ends before the first copy, which needs about 70 cycles. The scheduler depth of 12 reaches no reopen of a bank and no tWTR_L case. These run in simulation only. |
+| `make mutants` fails and is not in CI. | The lines were drawn before the scheduler redesign, so three rows name lines the current RTL no longer holds. Rows 17 and 28 survive and need new tests (a staging lookup in the map bench, a REGION_STACK read-back per region), and rows 7, 20, 23 and 29 have no finished eqy proof. |
+| The ingress read path layout has not finished detailed routing, and no other unit besides the tick generator is laid out. | The layout ran in the background of the work and did not finish. The PC scheduler, the address map variants, the rebalancer, the migration engine and a data lane are still to be laid out, and CTS through the scheduler's clock gates and hold at BC are not checked. |
+| The netlist's top-level test has not run. | Verilating the 536,126-cell small build took 21 minutes and 7.6 GB, and its C++ compile did not finish. |
+| No top-level test reaches the address map's re-read of a waiting request at a table swap. | Only the address-map unit bench (mig_*_map_swap) catches its removal. |
+| The placement of a line in flight when its region is disabled and its table rewritten is not specified. | The line completes normally and is placed by the new table. |
+| The extent-write fence bound of 8 access cycles is measured for one idle PC only. | No test loads the PC queues while software writes an extent. |
 | The ingress read tracker's oldest-first R pick is approximate. | The pick rotates from just past the youngest entry, so an old entry that the allocator skipped can lose to a younger one. |
 | Under a nearly full write pool, a PC in write mode drains all its writes once it has entered write mode. | It leaves write mode only after 15 cycles with no write able to go. |
-| The host bandwidth loss during a migration (0.103 R beats per cycle over all ports) is above 10% of one port. | The test prints it as MISSED against that figure. The requirement bounds the copy traffic, which is met, and the loss is reported beside it. |
-| The small build has no rebalancer test of its own, and the rebalancer has no unit testbench. | The rebalancer is tested at the top level in automatic mode (top_mig_auto_hot) and by the register test. |
+| When a row group's root leaves and a later PRE closes that bank, the former members precharge and reopen the same row in turn. | This costs bandwidth only. |
+| The rebalancer's table walk has no unit testbench. | Its temperature path is tested in `dv/thermal`, and the walk at the top level (top_mig_auto_hot) and by the register test. A few arms of `hbc_migrate` and `hbc_rebalancer` are never run (`doc/test_plan.rst`). |
 | The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads. | Larger models did not finish in five minutes. `model/README.md` lists what each leaves out. |
 | In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch. | Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot. |
-| Timing of the ingress read tracker is uncertain. | `make synth` shows +1,043 ps for the ingress, but a separate run with another mapping script and OpenROAD repair showed -511 ps on the tracker's free-entry and R pick loop. Neither run is placed, and the disagreement is not resolved. |
-| `bash .ci/run` takes about 45 minutes against an aim of ten. | The Verilator compile of the large build takes 15 to 25 minutes, and the top-level tests of both builds follow it. |
-| No synthesized netlist has been simulated. | Gate-level simulation belongs to the layout flow, which is not built yet. |
