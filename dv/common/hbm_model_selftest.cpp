@@ -596,7 +596,7 @@ void deadline_rules() {
 
   int trefi = 1560, threshold = 192, hysteresis = 16;
   for (bool at_once : {false, true}) {
-    HbmTickModel tick(&trefi, &threshold, &hysteresis);
+    HbmTickModel tick(&trefi, &threshold, &hysteresis, 0);
     tick.fire_when_past = at_once;
     HbmTickDeadline deadline;
     bool overdue = false;

@@ -185,7 +185,7 @@ class Bench {
       fail("the build reports " + std::to_string(stacks) + " stacks");
       stacks = 0;
     }
-    for (int s = 0; s < stacks; s++) models.emplace_back(new HbmTickModel(&trefi, &rule.threshold, &rule.hysteresis));
+    for (int s = 0; s < stacks; s++) models.emplace_back(new HbmTickModel(&trefi, &rule.threshold, &rule.hysteresis, 0));
   }
 
   ~Bench() { dut_->final(); }

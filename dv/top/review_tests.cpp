@@ -436,13 +436,13 @@ TickSweep sweep_tick_rule(bool fire_when_past, int trefi_value, const std::vecto
   TickSweep out;
   int trefi = trefi_value, threshold = 192, hysteresis = 16;
   for (int heat : heat_counts) {
-    HbmTickModel tick(&trefi, &threshold, &hysteresis);
+    HbmTickModel tick(&trefi, &threshold, &hysteresis, 0);
     tick.fire_when_past = fire_when_past;
     HbmTickDeadline deadline;
-    // the temperature is set three cycles ahead so the hot flag rises with the count at heat
+    // the temperature is set four cycles ahead so the hot flag rises with the count at heat
     uint64_t cycle = 0;
     for (int c = 0; c < 4 * trefi; c++, cycle++) {
-      const uint8_t temperature = c + 3 >= trefi + heat ? 230 : 100;
+      const uint8_t temperature = c + 4 >= trefi + heat ? 230 : 100;
       const bool fired = tick.edge(true, true, temperature);
       if (!deadline.edge(cycle, true, tick.hot(), fired, trefi)) out.overdue++;
     }
