@@ -193,6 +193,12 @@ stated as a property, because the line request carries no host granule.
 Results
 -------
 
+The scheduler results below were obtained on the scheduler before its redesign for area. The
+redesigned scheduler takes derived spacings from ``hbc_sched_derive`` in place of the raw timing
+registers, and the scheduler harness and ``hbc_pc_sched_prop_chk.sv`` still read the raw
+registers, so the three scheduler tasks fail to elaborate today. They are listed in
+``dv/known_failures.txt``, and the checker is left out of ``rtl/hbc_chk.f`` until it is ported.
+
 .. list-table::
    :header-rows: 1
 
