@@ -219,9 +219,8 @@ the unit when its internals change.
 Results
 -------
 
-A run of ``bash .ci/run`` on a clean clone with three jobs passed 179 checks with none failed, in
-34 minutes on a machine shared with other jobs. ``make coverage`` in that run gave the following,
-with no exclusion.
+A run of ``bash .ci/run`` on a clean clone with eight jobs, after the scheduler redesign, gave the
+following with no exclusion.
 
 .. list-table::
    :header-rows: 1
@@ -231,18 +230,18 @@ with no exclusion.
      - measured
    * - line points of ``rtl/``
      - 90% or more
-     - 501 of 505 (99.2%)
+     - 531 of 535 (99.3%)
    * - branch points of ``rtl/``
      - 90% or more
-     - 680 of 684 (99.4%)
+     - 724 of 730 (99.2%)
    * - cover points hit
      - every one
      - 54 of 54
 
-Every design unit is at 100% except two.
+Every design unit is at 100% except three. ``hbc_sched_derive`` misses 2 of its 24 branch points.
 
 * hbc_migrate (50 of 51 lines, 67 of 68 branches). The ``default`` arm of the phase case and the
   swap of a region that was disabled during its migration are never run.
-* hbc_rebalancer (28 of 31 lines, 53 of 56 branches). A search that finds no region, the aborts of a
+* hbc_rebalancer (28 of 31 lines, 55 of 58 branches). A search that finds no region, the aborts of a
   region visit, the move count clipped to the free slots and the ``default`` arm of its state case
   are never run.
