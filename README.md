@@ -100,7 +100,7 @@ counted.
 | small build from X in Icarus, control outputs known after reset | every one | met (536,126 cells) | `make gate` |
 | full large build, cells summed over units | none | 2.03 million, before the scheduler redesign and the ingress exit check | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +514 ps, before the same changes | `make synth` |
-| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 19.6 minutes on 2026-12-19, with `make formal` still in the run (168 s) | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 16.3 minutes on 2026-12-19 (230 passed, 0 failed, 2 known issues) | `bash .ci/run` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | well inside 120 minutes | 48.5 minutes on 2026-12-19, at the state before the scheduler redesign was merged, with `make formal` stopping early on 55 s | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
