@@ -78,12 +78,12 @@ void AxiHostAgent::reset() {
 void AxiHostAgent::drive(AxiDrive& pins) {
   pins = AxiDrive();
 
-  if (!ar_queue_.empty() && (ar_holding_ || !rng_->chance(knobs.ar_gap))) {
+  if (!ar_queue_.empty() && (ar_holding_ || (!hold_ar && !rng_->chance(knobs.ar_gap)))) {
     ar_holding_ = true;
     pins.arvalid = true;
     pins.ar = ar_queue_.front()->ax;
   }
-  if (!aw_queue_.empty() && (aw_holding_ || !rng_->chance(knobs.aw_gap))) {
+  if (!aw_queue_.empty() && (aw_holding_ || (!hold_aw && !rng_->chance(knobs.aw_gap)))) {
     aw_holding_ = true;
     pins.awvalid = true;
     pins.aw = aw_queue_.front()->ax;

@@ -52,6 +52,8 @@ class AxiHostAgent {
 
   AxiKnobs knobs;
   bool hold_w = false;  // no W beat is presented while set
+  bool hold_aw = false;  // no new AW is presented while set
+  bool hold_ar = false;  // no new AR is presented while set
 
   // OBSERVERS
   // Called after the model has checked a read beat or a B.
