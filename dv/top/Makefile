@@ -14,7 +14,8 @@ SELFTEST := $(ROOT)/build/top/tlm_selftest
 WAIVERS  := $(ROOT)/rtl/hbc_lint.vlt
 
 COMMON   := $(ROOT)/dv/common
-SOURCES  := $(ROOT)/dv/top/bench.cpp $(ROOT)/dv/top/tests.cpp $(ROOT)/dv/top/review_tests.cpp $(COMMON)/tlm.cpp $(COMMON)/axi_burst.cpp \
+SOURCES  := $(ROOT)/dv/top/bench.cpp $(ROOT)/dv/top/tests.cpp $(ROOT)/dv/top/review_tests.cpp $(ROOT)/dv/top/feature_tests.cpp \
+            $(COMMON)/tlm.cpp $(COMMON)/axi_burst.cpp \
             $(COMMON)/axi_agent.cpp $(COMMON)/hbm_model.cpp $(COMMON)/coverage_dump.cpp
 HEADERS  := $(wildcard $(ROOT)/dv/top/*.h $(COMMON)/*.h)
 RTL      := $(shell sed 's|^|$(ROOT)/|' $(FLIST) 2>/dev/null | grep '\.sv$$')
@@ -72,8 +73,13 @@ $(OUT)/$(1)/lib$(1).a: $(OUT)/$(1)/$(1).sv
 endef
 $(foreach block,$(BLOCKS),$(eval $(call block_rules,$(block))))
 
+# The harness files are named in the generated make file, so a change to their list verilates the
+# top again. The stamp is rewritten only when the list changes.
+$(OUT)/sources: $(OUT)/options FORCE
+	@echo '$(SOURCES)' | cmp -s - $@ || echo '$(SOURCES)' >$@
+
 # Verilation depends on the RTL only, so a change to the harness recompiles just the harness.
-$(OUT)/Vhbc_top.mk: $(RTL) $(CHECKERS) $(FLIST) $(CHKLIST) $(WRAPPERS) $(COMMON)/hbc_cov_dump.sv $(OUT)/options
+$(OUT)/Vhbc_top.mk: $(RTL) $(CHECKERS) $(FLIST) $(CHKLIST) $(WRAPPERS) $(COMMON)/hbc_cov_dump.sv $(OUT)/options $(OUT)/sources
 	@mkdir -p $(OUT)
 	$(VERILATOR) $(VFLAGS) $(TOP_RTL) $(WRAPPERS) $(TOP_CHECKERS) $(COMMON)/hbc_cov_dump.sv $(SOURCES) \
 	  $(LIBRARIES) >$(OUT)/verilate.log 2>&1 || (tail -n 40 $(OUT)/verilate.log; exit 1)
