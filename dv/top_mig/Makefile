@@ -16,7 +16,8 @@ BINARY  := $(OUT)/hbc_top_mig_tb
 VROOT   := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 
 COMMON  := $(ROOT)/dv/common
-SOURCES := $(ROOT)/dv/top_mig/mig_tests.cpp $(ROOT)/dv/top_mig/review_mig_tests.cpp $(ROOT)/dv/top_mig/mig_helpers.cpp $(ROOT)/dv/top/bench.cpp \
+SOURCES := $(ROOT)/dv/top_mig/mig_tests.cpp $(ROOT)/dv/top_mig/review_mig_tests.cpp $(ROOT)/dv/top_mig/feature_mig_tests.cpp \
+           $(ROOT)/dv/top_mig/mig_helpers.cpp $(ROOT)/dv/top/bench.cpp \
            $(COMMON)/tlm.cpp $(COMMON)/axi_burst.cpp $(COMMON)/axi_agent.cpp $(COMMON)/hbm_model.cpp \
            $(COMMON)/coverage_dump.cpp
 HEADERS := $(wildcard $(ROOT)/dv/top_mig/*.h $(ROOT)/dv/top/*.h $(COMMON)/*.h)

@@ -1,0 +1,291 @@
+#include <algorithm>
+#include <cstdint>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "mig_helpers.h"
+
+namespace {
+
+std::string text(uint64_t value) { return std::to_string(value); }
+
+// MIGRATION WALK SEEN IN MIG_STATUS AND MIG_PTR
+// The engine copies the moving buckets one at a time, lowest index first, and each from offset 0
+// upwards. MIG_STATUS and MIG_PTR are polled in turn, and a pointer counts for a bucket only when
+// the status reads on both sides of it name that bucket.
+void test_status_walk(TopBench& tb, std::vector<std::string>& notes) {
+  tb.power_up();
+  MigSetup setup = mig_setup(tb, 12, false);
+  tb.program(setup.layout);
+  prefill_region(tb, setup, 1100);
+  const std::vector<int> buckets = {5, 17, 40};
+  load_staging(tb, 0, plan_move(tb, setup, buckets), true);
+  const uint32_t rate = 8, burst = 2;  // below the engine's own pace, so the cap binds
+  tb.apb_write(kRegMigRate, rate | (burst << 16));
+  tb.apb_sync();
+  RegionTraffic traffic(tb, setup, dv_seed("status_walk", tb.seed));
+  tb.on_cycle = [&traffic] { traffic.cycle(); };
+  traffic.on = true;
+  tb.run(200);
+
+  MigRun run;
+  start_migration(tb, run);
+  // the register model refuses a second start from the cycle after the first
+  tb.apb_write(kRegMigCtrl, 1);
+  tb.apb_sync();
+  const uint32_t first = raw_read(tb, kRegMigStatus);
+  if (!(first & 1)) tb.fail("MIG_STATUS not busy in the read after the accepted MIG_CTRL write and a refused one");
+
+  std::vector<int> order;  // buckets in the order first seen
+  std::vector<std::vector<uint32_t>> pointers(buckets.size());
+  bool walking = false;
+  int out_of_set = 0, backwards = 0;
+  uint32_t status = first;
+  const uint64_t begin = tb.cycle;
+  while ((status & 1) && tb.ok() && tb.cycle - begin < 200000) {
+    const uint32_t ptr = raw_read(tb, kRegMigPtr);
+    const uint32_t next = raw_read(tb, kRegMigStatus);
+    const int bucket = int((status >> 8) & 63);
+    const auto it = std::find(buckets.begin(), buckets.end(), bucket);
+    if (it != buckets.end()) walking = true;
+    if (walking && (next & 1)) {
+      if (it == buckets.end()) {
+        out_of_set++;
+      } else {
+        if (order.empty() || order.back() != bucket) {
+          if (std::find(order.begin(), order.end(), bucket) != order.end()) backwards++;
+          order.push_back(bucket);
+        }
+        if (int((next >> 8) & 63) == bucket) pointers[size_t(it - buckets.begin())].push_back(ptr);
+      }
+    }
+    status = next;
+  }
+  wait_migration(tb, run, 200000);
+  check_migration_done(tb, run, setup);
+  traffic.on = false;
+  tb.drain();
+  tb.on_cycle = nullptr;
+  read_back_buckets(tb, setup, buckets);
+
+  if (order != buckets) {
+    std::string seen;
+    for (int b : order) seen += " " + text(uint64_t(b));
+    tb.fail("MIG_STATUS showed the buckets" + seen + ", expected 5 17 40 in that order");
+  }
+  if (out_of_set) tb.fail("MIG_STATUS showed a bucket that does not move in " + text(uint64_t(out_of_set)) + " reads");
+  if (backwards) tb.fail("MIG_STATUS returned to a bucket already left");
+  const uint32_t lines = uint32_t(setup.bucket_lines());
+  std::string spans;
+  for (size_t k = 0; k < buckets.size(); k++) {
+    const std::vector<uint32_t>& p = pointers[k];
+    if (p.size() < 10) {
+      tb.fail("only " + text(p.size()) + " pointer reads inside bucket " + text(uint64_t(buckets[k])));
+      continue;
+    }
+    for (size_t i = 1; i < p.size(); i++) {
+      if (p[i] < p[i - 1]) {
+        tb.fail("MIG_PTR fell from " + text(p[i - 1]) + " to " + text(p[i]) + " inside bucket " + text(uint64_t(buckets[k])));
+        break;
+      }
+    }
+    if (p.back() > lines) tb.fail("MIG_PTR " + text(p.back()) + " past the bucket's " + text(lines) + " lines");
+    if (p.front() > lines / 8 || p.back() < lines - lines / 8) {
+      tb.fail("MIG_PTR inside bucket " + text(uint64_t(buckets[k])) + " ran only from " + text(p.front()) + " to " + text(p.back()));
+    }
+    spans += " " + text(p.front()) + ".." + text(p.back());
+  }
+  const uint64_t cycles = run.done_cycle - run.start_cycle;
+  const double cap = double(cycles) * rate / 256.0 + burst;
+  if (double(buckets.size() * lines) > cap) {
+    tb.fail(text(buckets.size() * lines) + " lines copied in " + text(cycles) + " cycles, above the MIG_RATE cap of " +
+            text(uint64_t(cap)));
+  }
+  tb.check_counters();
+  notes.push_back("buckets in order, pointer" + spans + " of " + text(lines) + " lines, " + text(buckets.size() * lines) +
+                  " lines in " + text(cycles) + " cycles at a cap of 8/256 per cycle");
+}
+
+// REBALANCER WITH NO FREE SLOT ON THE COOL STACK
+// Region 0 has no free slot on stack 1 and region 1 has eight. With stack 0 hot, region 1 loses
+// four entries per visit, the lowest-indexed first, each to the lowest unused slot, until its
+// slots run out, while region 0 is left as it is. Both are reported in INT_STATUS bit 3.
+std::vector<TlmEntry> move_to_free(const std::vector<TlmEntry>& table, int source, int target, int moves, int budget) {
+  std::vector<TlmEntry> next = table;
+  std::vector<bool> used(128, false);
+  for (const TlmEntry& e : table) {
+    if (e.stack == target) used[size_t(e.slot)] = true;
+  }
+  for (int i = 0; i < kTableEntries && moves > 0; i++) {
+    if (table[size_t(i)].stack != source) continue;
+    int slot = 0;
+    while (slot < budget && used[size_t(slot)]) slot++;
+    if (slot >= budget) break;
+    used[size_t(slot)] = true;
+    next[size_t(i)] = {target, slot};
+    moves--;
+  }
+  return next;
+}
+
+std::vector<TlmEntry> read_table(TopBench& tb, int region) {
+  std::vector<TlmEntry> seen(kTableEntries);
+  for (int i = 0; i < kTableEntries; i++) {
+    const uint32_t v = raw_read(tb, table_addr(region, i));
+    seen[size_t(i)] = {int((v >> 8) & 1), int(v & 127)};
+  }
+  return seen;
+}
+
+bool same_table(const std::vector<TlmEntry>& a, const std::vector<TlmEntry>& b) {
+  for (int i = 0; i < kTableEntries; i++) {
+    if (!same_entry(a[size_t(i)], b[size_t(i)])) return false;
+  }
+  return true;
+}
+
+void test_auto_no_slot(TopBench& tb, std::vector<std::string>& notes) {
+  tb.power_up();
+  MigSetup setup = mig_setup(tb, 10, true, {64, 32});  // stack 1 holds 32 entries in a budget of 32
+  LayoutRegion second;
+  second.index = 1;
+  second.size_log2 = 10;
+  second.base = uint64_t(1) << kGranLineW;  // device granule 1, port 0's host granule 1
+  for (int s = 0; s < kNumStacks; s++) {
+    second.stack_base[s] = uint64_t(1) << 20;
+    second.budget[s] = 40;
+    second.home[s] = 32;
+  }
+  for (int i = 0; i < kTableEntries; i++) second.table[i] = {i % 2, i / 2};
+  setup.layout.regions.push_back(second);
+  tb.program(setup.layout);
+  prefill_region(tb, setup, 1200);
+  const int interval = 512, step = 4;
+  tb.apb_write(kRegRebalCtrl, uint32_t(step) | (16u << 8));
+  tb.apb_write(kRegRebalInterval, uint32_t(interval));
+  tb.apb_write(kRegIntEnable, 8);
+  tb.apb_write(kRegIntStatus, 0xF);
+  tb.apb_sync();
+  const uint32_t lines_before = raw_read(tb, kRegMigLines);
+  const std::vector<TlmEntry> table0(tb.tlm.regs.cfg.table[0], tb.tlm.regs.cfg.table[0] + kTableEntries);
+  std::vector<TlmEntry> expected1(second.table, second.table + kTableEntries);
+  expected1 = move_to_free(move_to_free(expected1, 0, 1, step, 40), 0, 1, step, 40);
+
+  RegionTraffic traffic(tb, setup, dv_seed("auto_no_slot", tb.seed));
+  tb.on_cycle = [&traffic] { traffic.cycle(); };
+  traffic.on = true;
+  tb.temp[0].set(230);
+  for (int s = 1; s < kNumStacks; s++) tb.temp[s].set(100);
+  tb.run(20);
+  tb.apb_write(kRegCtrl, 3);
+  tb.apb_sync();
+
+  // until region 1 has used its free slots and no migration runs
+  bool settled = false;
+  const uint64_t begin = tb.cycle;
+  while (!settled && tb.ok() && tb.cycle - begin < 40 * uint64_t(interval)) {
+    tb.run(uint64_t(interval));
+    if (raw_read(tb, kRegMigStatus) & 1) continue;
+    settled = same_table(read_table(tb, 1), expected1);
+  }
+  if (!settled) tb.fail("region 1 did not reach the table of two rebalancer steps into its eight free slots");
+  for (int i = 0; i < kTableEntries; i++) tb.tlm.regs.cfg.table[1][i] = expected1[size_t(i)];
+
+  int reported = 0;
+  for (int round = 0; round < 2 && tb.ok(); round++) {
+    tb.apb_write(kRegIntStatus, 8);
+    tb.apb_sync();
+    tb.run(3 * uint64_t(interval));
+    const uint32_t status = raw_read(tb, kRegIntStatus);
+    if (status & 8) reported++;
+    if (!(status & 8)) tb.fail("INT_STATUS[3] clear after three region visits with no free slot");
+    tb.run(4);
+    if (bool(status & 8) != bool(tb.dut->irq)) tb.fail("irq does not follow INT_STATUS[3] with INT_ENABLE[3] set");
+  }
+  if (raw_read(tb, kRegMigStatus) & 1) tb.fail("a migration is running with no free slot left");
+  const uint32_t copied = raw_read(tb, kRegMigLines) - lines_before;
+  const uint32_t expected_lines = 2 * uint32_t(step) * 16;
+  if (copied != expected_lines) tb.fail(text(copied) + " lines migrated, expected " + text(expected_lines) + " for region 1 alone");
+  if (!same_table(read_table(tb, 0), table0)) tb.fail("region 0 was changed with no free slot on the cool stack");
+  for (int i = 0; i < kTableEntries; i++) tb.apb_read(table_addr(1, i));
+  tb.apb_sync();
+
+  // automatic mode off before the stacks cool, so nothing moves back
+  tb.apb_write(kRegCtrl, 1);
+  tb.apb_sync();
+  tb.temp[0].set(100);
+  traffic.on = false;
+  tb.drain();
+  tb.on_cycle = nullptr;
+  read_back_region(tb, setup);
+  tb.check_counters();
+  notes.push_back("region 1 moved 8 entries in two steps, region 0 untouched, INT_STATUS[3] reported in " +
+                  text(uint64_t(reported)) + " of 2 rounds, " + text(traffic.issued) + " host bursts");
+}
+
+// EVERY MOVING LINE WRITTEN TWICE ACROSS A MIGRATION
+// The first write sets bytes 0 to 39 of a line and the second, made after the first one's B, bytes
+// 24 to 63, so a lost first write, a lost second write and a first write applied again after the
+// second all leave bytes that the read-back shows. The writes of each pass go out in random order at
+// a pace that spreads the two passes over the copy.
+void test_write_twice(TopBench& tb, std::vector<std::string>& notes) {
+  tb.power_up();
+  MigSetup setup = mig_setup(tb, 12, false);
+  tb.program(setup.layout);
+  prefill_region(tb, setup, 1300);
+  const std::vector<int> buckets = kNumStacks > 1 ? std::vector<int>{3, 9, 14, 22, 31, 38, 47, 55}
+                                                  : std::vector<int>{3, 22, 38, 55};
+  load_staging(tb, 0, plan_move(tb, setup, buckets), true);
+  std::vector<uint64_t> lines;
+  for (int b : buckets) {
+    for (int o = 0; o < setup.bucket_lines(); o++) lines.push_back(region_line(b, uint64_t(o)));
+  }
+  if (kNumPorts > 1) {
+    TrafficMix mix;
+    mix.pages_per_granule = 4;
+    tb.start_random_traffic(setup.layout, mix, ((1 << kNumPorts) - 1) & ~1);
+  }
+
+  // copy time at the reset rate cap, from the line count
+  const double rate = 25.0 / 256.0;
+  const uint64_t copy_cycles = uint64_t(double(lines.size()) / rate);
+  const uint64_t gap = std::max<uint64_t>(1, copy_cycles / 2 / lines.size());
+  MigRun run;
+  start_migration(tb, run);
+  AxiHostAgent& host = *tb.hosts[0];
+  const uint64_t masks[2] = {0x000000FFFFFFFFFFull, 0xFFFFFFFFFF000000ull};
+  uint32_t salt = 20000;
+  uint64_t written_during = 0;
+  for (int pass = 0; pass < 2 && tb.ok(); pass++) {
+    std::vector<uint64_t> order = lines;
+    for (size_t i = order.size() - 1; i > 0; i--) std::swap(order[i], order[tb.rng.below(i + 1)]);
+    for (uint64_t line : order) {
+      AxiBurst b = line_burst(line_addr(line), uint32_t(line % 4));
+      host.queue_write(b, salted_beats(b, salt++, masks[pass]));
+      if (line % 5 == 0) host.queue_read(line_burst(line_addr(line), 1));
+      tb.run(gap);
+      if (raw_read(tb, kRegMigStatus) & 1) written_during++;
+    }
+    // the second pass starts once every B of the first has come back
+    tb.run_until([&host] { return host.idle(); }, 50000, "the first pass of writes");
+  }
+  wait_migration(tb, run, 300000);
+  check_migration_done(tb, run, setup);
+  tb.drain();
+  read_back_region(tb, setup);
+  tb.check_counters();
+  if (written_during < lines.size()) {
+    tb.fail("only " + text(written_during) + " of " + text(2 * lines.size()) + " writes went out while the migration was busy");
+  }
+  notes.push_back(text(lines.size()) + " lines of " + text(buckets.size()) + " moving buckets written twice, " + text(written_during) +
+                  " writes while busy, migration took " + text(run.done_cycle - run.start_cycle) + " cycles");
+}
+
+const ExtraTestRegistration registrations[] = {
+    ExtraTest{"status_walk", test_status_walk, 3, false},
+    ExtraTest{"auto_no_slot", test_auto_no_slot, 1, false},
+    ExtraTest{"write_twice", test_write_twice, 3, false},
+};
+
+}  // namespace

@@ -45,6 +45,9 @@ run ends with `N passed, N failed`. Names carry the prefix `top_mig_` in the lar
 | rate_cap | large | 6 buckets (384 lines) at the reset rate cap, alone and under full host load, and the same load without a migration | copy lines per cycle and host beats lost, as MET or MISSED lines |
 | auto_hot | large | CTRL[1] set, stack 0 hot and stack 1 cool, then both cool | every table read matches the expected sequence of rebalancer steps, the floor holds, entries return to the home shares, and the data is read back |
 | sw | small | three software migrations of four buckets between slots of the one stack, under traffic | as eight_buckets |
+| status_walk | both | three buckets move at a MIG_RATE cap of 8/256 lines per cycle while MIG_STATUS and MIG_PTR are polled in turn | a second start refused, busy at once, buckets lowest first, the pointer rising from 0 to the bucket's end, the copy within the cap |
+| auto_no_slot | large | CTRL[1] set with stack 0 hot, region 0 with no free slot on stack 1 and region 1 with eight | region 1 reaches the table of two rebalancer steps, region 0 unchanged, INT_STATUS[3] and irq, CNT_MIG_LINES |
+| write_twice | both | every line of 8 moving buckets (4 in the small build) written twice across the migration, bytes 0 to 39 and then 24 to 63, the second after the first one's B | read-back of the whole region |
 
 ## Measurements
 
