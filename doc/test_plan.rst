@@ -39,6 +39,126 @@ Benches
 ``make test`` runs every bench and ends with ``N passed, N failed``. The perf tests (perf_full and
 perf_half) also print the bandwidth and latency figures of the requirements as MET or MISSED.
 
+Features at the top level
+-------------------------
+
+Every feature of the requirements and every rule of the interface specification is checked at the
+ports of ``hbc_top``. The tests are those of ``dv/tests/cases/top_tests.txt`` (``dv/top``) and
+``top_mig_tests.txt`` (``dv/top_mig``). In every test the transaction-level model predicts each R
+beat and B, the host agents check RLAST, per-ID R order and B in AW order, the register model
+predicts PSLVERR and read data, the HBM command model checks every timing rule, bank state, data
+beat and refresh bound in every cycle, and no assertion may fire. The third column names what the
+test adds to these checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - feature
+     - tests
+     - checked against
+   * - INCR, WRAP and FIXED bursts of every size, narrow and unaligned beats, write merging
+     - bursts_directed, random_traffic, backpressure
+     - the model's data for every byte, read-back of each shape
+   * - W beats ahead of AW, at least four
+     - w_ahead_exclusive, random_traffic
+     - W handshakes counted while AW is held
+   * - exclusive access carried out and answered OKAY
+     - w_ahead_exclusive, random_traffic
+     - OKAY on every response, the written data read back
+   * - protocol errors answered SLVERR with nothing written
+     - protocol_errors, random_errors, error_writes_drop
+     - zero data, ERR registers, read-back of the prefilled lines under each bad write
+   * - 128 read lines outstanding per port, AR held until every line has a tracker entry
+     - read_tracker_limit (listed)
+     - AR handshakes counted with RREADY low for one-line, long and narrow bursts
+   * - R backpressure does not stall the memory side
+     - backpressure, read_tracker_limit
+     - progress of the other port and of port 0's writes while its R is held
+   * - same host, same line order
+     - random_traffic, backpressure, same_cycle_rw
+     - the model's window of allowed states
+   * - extent and owner isolation, DECERR, nothing written
+     - isolation_random, error_writes_drop, counters, errors_irq
+     - DECERR with zero data, CNT_ISO_ERR, the owner's lines read back unchanged
+   * - check at the ingress exit, revoked lines, owner handover
+     - isolation_reassign, isolation_revoke
+     - DECERR of the revoked burst, the new owner's data
+   * - extent and owner write fence
+     - isolation_reassign, fence_loaded
+     - PREADY low only in fenced writes, at most 7 wait cycles behind lines to idle PCs, completion with
+       a host's R and B held
+   * - lines outside every region, region disable under traffic
+     - region_miss, region_disable_live
+     - DECERR per line, CNT_REGION_ERR
+   * - XOR PC and bank hash, interleave table, stack base
+     - one_pc_single, one_pc_stream, all_ports_all_pcs
+     - PC, bank, row and column of every column command from the address mapping rules
+   * - lowest-indexed region wins, stack line address modulo the stack size
+     - region_overlap_wrap
+     - the same, on overlapping regions and a region that wraps past the stack's end
+   * - register map, reset values, refused writes
+     - registers, reset_values, staging_write_busy
+     - the register model, zero status and counters after a reset under traffic
+   * - locked registers refused while any PHY is ready
+     - registers, phy_ready_drop
+     - PSLVERR with one stack's PHY down and with all down
+   * - DRAM timing registers
+     - timing_registers
+     - the HBM model with two sets of programmed values, tRCD above tRC - tRP and tRAS in one
+   * - error log and interrupt
+     - errors_irq, protocol_errors, error_first_port, swap_region_full, auto_no_slot
+     - ERR_INFO and ERR_ADDR of the first error, the lower port first, INT_STATUS bits 0 to 3 and irq
+   * - counters
+     - counters and the final check of most tests
+     - the model's line and error counts, REFpb and REFab on the command buses
+   * - per-bank refresh within the postponement and pull-in limits
+     - every test, refresh_hot
+     - the HBM model's owed count of every bank
+   * - refresh at the hot rate, a late hot crossing
+     - refresh_hot, tick_hot_late, hot_at_postpone_limit
+     - the tick model and the hot deadline
+   * - forced REFab when the limit is reached, row-hit stream against a bank with refresh due
+     - hot_at_postpone_limit, row_hit_refresh_due
+     - refreshes of the streamed bank against its ticks, row hits on the stream
+   * - refresh pacing, two credits and two timers per PC, refresh disabled
+     - refresh_pace, refresh_spread
+     - a pace model of the Refresh section, at most two banks inside tRFCpb
+   * - temperature codes taken on two equal samples, hot flag with hysteresis, THERM_CTRL
+     - registers, temperature_split
+     - THERM_STATUS read back to back across changes whose bits arrive one cycle apart
+   * - PHY ready low under traffic
+     - phy_ready_drop
+     - no command registered at an edge where the stack's ``hbm_phy_ready`` is low, tick held
+   * - reset under traffic and during a migration
+     - reset_under_traffic, reset_during, migration_live
+     - no response during reset, the model with memory forgotten, no hold or busy left
+   * - reset with the DRAM running, recovery
+     - reset_keeps_dram, reset_recovery
+     - no command for 1,024 PHY-ready cycles, a lone PREA first, tRP before the first ACT or refresh
+   * - software migration, start check, table swap
+     - eight_buckets, sw, two_bucket_swap, swap_region_full, staging_write_busy, status_walk
+     - TABLE and STAGING, MIG_STATUS codes, CNT_MIG_LINES, buckets lowest first and each from offset 0
+   * - no write lost or duplicated across a migration
+     - every ``dv/top_mig`` test, write_twice
+     - read-back of the region, two overlapping writes to every moving line
+   * - read and write to the line being migrated in one cycle, hold and swap timing
+     - same_cycle_rw, pointer_sweep, swap_tail, swap_stream
+     - the model, handshake cycles against the polled pointer
+   * - table swap with the region full, reset during migration
+     - swap_region_full, reset_during
+     - refused codes, the moves through the one free slot, reset values
+   * - thermal interleave and live rebalancing
+     - auto_hot, auto_no_slot (large build)
+     - the expected table after every rebalancer step, the floor share, INT_STATUS bit 3
+   * - bandwidth and p99 latency targets, migration share
+     - perf_full, perf_half, refresh_spread, rate_cap
+     - reported as MET or MISSED
+
+The scheduler's age cap, row-hit-first selection and read/write batching have no rule at the
+ports beyond order and timing, so the top level runs them only under the checks above, with the
+reset and programmed SCHED_CTRL values (timing_registers). Their own rules are checked in ``dv/sched``.
+
 Model build
 -----------
 
