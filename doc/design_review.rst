@@ -132,3 +132,8 @@ against the RTL of that time. The last column names what covers it now.
      - high
      - The split was corrected. No structure that keeps every feature and resets all control state was found under 6,000, so the target is listed as missed.
      - ``make synth-pc`` (8,937 cells)
+   * - 21
+     - A host holds RREADY low and sends 140 one-line reads. The interface text held AR until every line of the burst had a tracker entry, so it promised 128 AR handshakes. The port took 135, because three bursts wait in the AR FIFO and the decode register ahead of the tracker, and a line's entry is freed once its beats are in the four-beat R output queue.
+     - low
+     - The interface text was wrong and now gives the rule the ingress follows (AR queue of three bursts, entries taken at the head of the queue, freed as the last beat enters the R output queue). The 128-line requirement holds. The test's expected counts come from a small model of that rule.
+     - read_tracker_limit (both builds, four burst shapes)

@@ -162,8 +162,16 @@ Responses and order
   the burst has been admitted to its PC queue or has been rejected.
 * R bursts of one ID are returned in AR order. Beats of one burst are returned in order. Bursts of
   different IDs may interleave at beat granularity.
-* Each port keeps up to 128 lines of read data outstanding. AR is held until every line of the burst
-  has a tracker entry. R backpressure never stalls the memory side.
+* Each port keeps up to 128 lines of read data outstanding in its read tracker, one entry per line.
+  R backpressure never stalls the memory side.
+* AR is taken into a queue of three bursts (a two-entry AR FIFO and the decode register) whenever
+  that queue has room, whatever the tracker holds. The burst at the head of the queue leaves it once
+  the tracker has a free entry for every one of its lines, and takes those entries then. A line's
+  entry is released when its last R beat enters the port's R output queue of four beats.
+* So with RREADY held low a port takes bursts in AR order until the next burst's lines no longer fit
+  in the 128 entries, counting the entries of lines whose every beat has moved into the R output
+  queue as free, and then three more bursts of any length. ARREADY is then low until R beats are
+  taken.
 
 Register port
 -------------

@@ -69,9 +69,9 @@ test adds to these checks.
    * - protocol errors answered SLVERR with nothing written
      - protocol_errors, random_errors, error_writes_drop
      - zero data, ERR registers, read-back of the prefilled lines under each bad write
-   * - 128 read lines outstanding per port, AR held until every line has a tracker entry
-     - read_tracker_limit (listed)
-     - AR handshakes counted with RREADY low for one-line, long and narrow bursts
+   * - 128 read lines outstanding per port, AR queue of three bursts ahead of the tracker
+     - read_tracker_limit
+     - AR handshakes counted with RREADY low for one-line, long and narrow bursts, against a model of the AR rule
    * - R backpressure does not stall the memory side
      - backpressure, read_tracker_limit
      - progress of the other port and of port 0's writes while its R is held

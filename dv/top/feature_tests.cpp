@@ -168,6 +168,44 @@ size_t ars_until_held(TopBench& tb, AxiHostAgent& host, uint64_t quiet, uint64_t
   return queued - host.queued_reads();
 }
 
+// The ARs a port must take with RREADY low, from the interface rule: bursts take tracker entries in
+// AR order while their lines fit, a line's entry is freed once all its beats are in the R output
+// queue, and three more bursts wait in the AR queue. The shapes used here free the same number of
+// lines whatever the R pick order.
+struct ArShape {
+  int lines;
+  int beats_per_line;
+};
+
+size_t spec_ars_taken(const std::vector<ArShape>& bursts) {
+  const int tracker_lines = 128;
+  const int r_queue_beats = 4;
+  const size_t ar_queue = 3;
+  int free = tracker_lines;
+  int queued_beats = 0;
+  size_t next = 0;
+  std::deque<int> beats_left;
+  bool progress = true;
+  while (progress) {
+    progress = false;
+    if (next < bursts.size() && bursts[next].lines <= free) {
+      free -= bursts[next].lines;
+      for (int l = 0; l < bursts[next].lines; l++) beats_left.push_back(bursts[next].beats_per_line);
+      next++;
+      progress = true;
+    }
+    while (queued_beats < r_queue_beats && !beats_left.empty()) {
+      queued_beats++;
+      if (--beats_left.front() == 0) {
+        beats_left.pop_front();
+        free++;
+      }
+      progress = true;
+    }
+  }
+  return std::min(bursts.size(), next + ar_queue);
+}
+
 void test_read_tracker_limit(TopBench& tb, std::vector<std::string>& notes) {
   tb.power_up();
   Layout layout = tb.basic_layout(false);
@@ -198,7 +236,10 @@ void test_read_tracker_limit(TopBench& tb, std::vector<std::string>& notes) {
   tb.run_until([&] { return host.writes_done - writes_before == 8; }, 4000, "port 0 writes while its R channel is held");
   host.knobs.rready = 1.0;
   tb.drain();
-  if (singles != 128) tb.fail("RREADY low: the port took " + text(singles) + " one-line ARs, expected 128");
+  const size_t singles_expected = spec_ars_taken(std::vector<ArShape>(140, ArShape{1, 1}));
+  if (singles != singles_expected) {
+    tb.fail("RREADY low: the port took " + text(singles) + " one-line ARs, expected " + text(singles_expected));
+  }
   if (other_done < 20) tb.fail("port 1 completed only " + text(other_done) + " bursts while port 0's R was held");
 
   // three 42-line bursts (126 lines), then a 3-line burst that must wait
@@ -209,7 +250,10 @@ void test_read_tracker_limit(TopBench& tb, std::vector<std::string>& notes) {
   const size_t long_bursts = ars_until_held(tb, host, 1500, 12000);
   host.knobs.rready = 1.0;
   tb.drain();
-  if (long_bursts != 3) tb.fail("RREADY low: the port took " + text(long_bursts) + " of 42, 42, 42, 3 and 1 lines, expected 3");
+  const size_t long_expected = spec_ars_taken({{42, 1}, {42, 1}, {42, 1}, {3, 1}, {1, 1}});
+  if (long_bursts != long_expected) {
+    tb.fail("RREADY low: the port took " + text(long_bursts) + " of 42, 42, 42, 3 and 1 lines, expected " + text(long_expected));
+  }
 
   // eight narrow bursts of 16 lines each, then one line
   host.knobs.rready = 0.0;
@@ -223,7 +267,13 @@ void test_read_tracker_limit(TopBench& tb, std::vector<std::string>& notes) {
   const size_t narrow = ars_until_held(tb, host, 1500, 12000);
   host.knobs.rready = 1.0;
   tb.drain();
-  if (narrow != 8) tb.fail("RREADY low: the port took " + text(narrow) + " of eight 16-line narrow bursts and one line, expected 8");
+  std::vector<ArShape> narrow_shapes(8, ArShape{16, 16});
+  narrow_shapes.push_back(ArShape{1, 1});
+  const size_t narrow_expected = spec_ars_taken(narrow_shapes);
+  if (narrow != narrow_expected) {
+    tb.fail("RREADY low: the port took " + text(narrow) + " of eight 16-line narrow bursts and one line, expected " +
+            text(narrow_expected));
+  }
 
   // two full-page bursts fill the tracker, and no one-line AR after them may be taken
   host.knobs.rready = 0.0;
@@ -232,7 +282,13 @@ void test_read_tracker_limit(TopBench& tb, std::vector<std::string>& notes) {
   const size_t beyond = ars_until_held(tb, host, 1500, 12000);
   host.knobs.rready = 1.0;
   tb.drain();
-  if (beyond != 2) tb.fail("RREADY low: the port took " + text(beyond - 2) + " one-line ARs behind 128 lines of two bursts, expected 0");
+  std::vector<ArShape> page_shapes = {{64, 1}, {64, 1}};
+  page_shapes.insert(page_shapes.end(), 12, ArShape{1, 1});
+  const size_t beyond_expected = spec_ars_taken(page_shapes);
+  if (beyond != beyond_expected) {
+    tb.fail("RREADY low: the port took " + text(beyond) + " ARs of two full pages and 12 one-line reads, expected " +
+            text(beyond_expected));
+  }
   tb.check_counters();
   notes.push_back("ARs taken with RREADY low: " + text(singles) + " one-line, " + text(long_bursts) + " long, " +
                   text(narrow) + " narrow, " + text(beyond) +
