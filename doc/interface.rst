@@ -49,19 +49,27 @@ block. DRAM contents after a reset are undefined, so the reference model forgets
 The HBM is not reset with the block, so a bank may still be open, inside a spacing such as tRAS or
 tWR, or inside tRFCpb or tRFCab. Every PC therefore recovers as follows:
 
-* After the block leaves reset it issues no command for 1,024 cycles in which its stack's
-  ``hbm_phy_ready`` is high. This covers the longest programmable tRFCpb and tRFCab (1,023) and
-  every other spacing. The stack's tick counter is held at 0 over the same cycles.
-* It then issues one PREA, as soon as its stack's ``hbm_phy_ready`` is high. A PREA to a closed bank
-  is legal.
-* Its first ACT, REFpb or REFab follows at least tRP after that PREA.
+* After the block leaves reset it issues no command until its stack's ``hbm_phy_ready`` has been
+  high at 1,024 edges. This covers the longest programmable tRFCpb and tRFCab (1,023) and every
+  other spacing. The stack's tick counter is held at 0 until then.
+* Its PREA is registered at the next edge at which ``hbm_phy_ready`` is high, and the PHY samples it
+  at the edge after. With ``hbm_phy_ready`` high from the first edge out of reset, the PREA is
+  registered at edge 1,025 and seen at edge 1,026. A PREA to a closed bank is legal.
+* Its first ACT, REFpb or REFab follows at least tRP after that PREA. An ACT comes at least tRP + 1
+  after it, because a queued request passes the two-stage selection first.
 
 Requests are accepted during recovery and wait in the queue. An HBM command model that keeps its
 bank state and timing history across the block reset must see no violation. The refresh credits
 restart at zero, because the PC cannot know what the DRAM was owed, so a block reset can add up to
 the postponement limit to what a bank really owes.
 
-``hbm_phy_ready`` is synchronous to ``clk``. No command is issued to a stack while its input is low.
+``hbm_phy_ready`` is synchronous to ``clk``. The command outputs are registered, and a command is
+registered at edge n only if the stack's ``hbm_phy_ready`` is high at edge n, so the PHY samples it
+at edge n + 1. When ``hbm_phy_ready`` is first low at edge f, the PHY can therefore still see the
+command registered at edge f - 1, and it sees none from edge f + 1 until ``hbm_phy_ready`` has been
+high at an edge again. Data of a WR already issued is still driven at WR + WL and WR + WL + 1, and
+read data of an earlier RD is taken at RD + RL as usual, so the PHY must accept both while it is not
+ready.
 
 Host ports
 ----------
@@ -93,12 +101,16 @@ Bursts
 
 INCR, FIXED and WRAP bursts of every size from 1 to 64 bytes are supported. Beat addresses follow the
 AXI4 rules. A narrow beat's bytes sit on the byte lanes of its address within the 64-byte line.
-Every beat that falls in one line is served by one line access, so a burst touches at most 64 lines.
+Every run of consecutive beats that falls in one line is served by one line access, which we call a
+line segment. A burst touches at most 64 lines. A WRAP burst whose wrap container is larger than a
+line and whose address is not line aligned has one segment more than lines, because its first line
+is served twice (for its first beats, and for its last beats after the wrap). Both accesses count in
+CNT_RD_LINES or CNT_WR_LINES, and another access to that line can fall between them.
 
 * A narrow read beat carries the whole 64-byte line on all 64 byte lanes.
-* Write beats that fall in one line are merged, and the later beat wins on a byte that two beats
-  write. Only bytes with their strobe set are written. FIXED write bursts therefore behave as their
-  beats written in order.
+* Write beats of one segment are merged, and the later beat wins on a byte that two beats write.
+  Only bytes with their strobe set are written. FIXED write bursts therefore behave as their beats
+  written in order.
 * W beats may arrive before their AW. The port accepts at least four such beats.
 
 The following bursts break the AXI4 rules and are answered SLVERR on every read beat (with zero data)
@@ -108,6 +120,9 @@ or on B (with the write data consumed and dropped). No line is read or written.
 * AxBURST = 3.
 * A WRAP burst whose length is not 2, 4, 8 or 16, or whose address is not aligned to its size.
 * AxSIZE larger than 64 bytes (never true of a 512-bit port, listed for completeness).
+
+A burst that breaks these rules and also fails the isolation check is answered SLVERR as well. It is
+logged as a protocol error (ERR_STATUS bit 2, kind 3) and does not count in CNT_ISO_ERR.
 
 Address decode and isolation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -162,16 +177,19 @@ Responses and order
   the burst has been admitted to its PC queue or has been rejected.
 * R bursts of one ID are returned in AR order. Beats of one burst are returned in order. Bursts of
   different IDs may interleave at beat granularity.
-* Each port keeps up to 128 lines of read data outstanding in its read tracker, one entry per line.
-  R backpressure never stalls the memory side.
+* Each port keeps up to 128 line segments of read data outstanding in its read tracker, one entry
+  per segment. A burst answered SLVERR or DECERR at decode takes one entry for all of its beats. R
+  backpressure never stalls the memory side.
 * AR is taken into a queue of three bursts (a two-entry AR FIFO and the decode register) whenever
   that queue has room, whatever the tracker holds. The burst at the head of the queue leaves it once
-  the tracker has a free entry for every one of its lines, and takes those entries then. A line's
+  the tracker has a free entry for every one of its segments and the burst ahead of it sends its
+  last segment, and it takes those entries then. A burst answered with an error at decode also waits
+  until the error of the previous such burst of the channel has been passed to the error log. An
   entry is released when its last R beat enters the port's R output queue of four beats.
-* So with RREADY held low a port takes bursts in AR order until the next burst's lines no longer fit
-  in the 128 entries, counting the entries of lines whose every beat has moved into the R output
-  queue as free, and then three more bursts of any length. ARREADY is then low until R beats are
-  taken.
+* So with RREADY held low a port takes bursts in AR order until the next burst's segments no longer
+  fit in the 128 entries, counting the entries of segments whose every beat has moved into the R
+  output queue as free, and then three more bursts of any length. ARREADY is then low until R
+  beats are taken.
 
 Register port
 -------------
@@ -179,9 +197,12 @@ Register port
 The register port is a 32-bit APB slave (``apb_psel``, ``apb_penable``, ``apb_pwrite``,
 ``apb_paddr[15:0]``, ``apb_pwdata``, ``apb_prdata``, ``apb_pready``, ``apb_pslverr``). PREADY is high
 in every access phase except that of an EXTENT or OWNER write, which can be extended as described in
-Extent and owner writes. A write takes effect at the edge that ends its access phase. An access to an
-unmapped address, a write to a read-only register and a refused write complete with PSLVERR, and a
-refused write changes nothing. Unmapped reads return 0.
+Extent and owner writes. A write takes effect at the edge that ends its access phase. PRDATA is
+captured at the edge that ends the setup phase, from the register's value in the setup cycle, and is
+held through the access phase. A status that changes at edge n is therefore returned by a read whose
+setup phase ends at edge n + 1 or later, and a read right after a write returns the written value.
+An access to an unmapped address, a write to a read-only register and a refused write complete with
+PSLVERR, and a refused write changes nothing. Unmapped reads return 0.
 Byte strobes are not supported; every write is a full word.
 
 Register map
@@ -246,7 +267,7 @@ device granules that the build lacks are unmapped.
    * - 0x210
      - THERM_STATUS
      - RO
-     - [1:0] hot flag per stack, [15:8] stack 0 code, [23:16] stack 1 code (the code last taken, as in Temperature)
+     - [1:0] hot flag per stack (0), [15:8] stack 0 code (0), [23:16] stack 1 code (0). The code is the one last taken, as in Temperature
    * - 0x300
      - MIG_CTRL
      - WO
@@ -254,11 +275,11 @@ device granules that the build lacks are unmapped.
    * - 0x304
      - MIG_STATUS
      - RO
-     - [0] busy, [2:1] result of the last start check (0 accepted, 1 two staging entries share a slot, 2 a target slot is in use in the current table), [13:8] current bucket
+     - [0] busy (0), [2:1] result of the last start check (0 accepted, 1 two staging entries share a slot, 2 a target slot is in use in the current table) (0), [13:8] current bucket (0)
    * - 0x308
      - MIG_PTR
      - RO
-     - pointer (lowest unfinished bucket offset of the current bucket)
+     - [22:0] in the large build and [20:0] in the small, lowest unfinished bucket offset of the current bucket (0)
    * - 0x30C
      - MIG_REGION
      - RW
@@ -266,19 +287,19 @@ device granules that the build lacks are unmapped.
    * - 0x400
      - ERR_STATUS
      - W1C
-     - [0] isolation error, [1] line outside every region, [2] protocol error, [8] more than one error since the register was last zero
+     - [0] isolation error, [1] line outside every region, [2] protocol error, [8] more than one error since the register was last zero (all 0)
    * - 0x404
      - ERR_INFO
      - RO
-     - first error: [1:0] port, [4] write, [9:8] kind (1 isolation, 2 region, 3 protocol)
+     - first error: [1:0] port, [4] write, [9:8] kind (1 isolation, 2 region, 3 protocol) (all 0)
    * - 0x408
      - ERR_ADDR_LO
      - RO
-     - first error's AxADDR[31:0]
+     - first error's AxADDR[31:0] (0)
    * - 0x40C
      - ERR_ADDR_HI
      - RO
-     - first error's AxADDR[33:32] in [1:0]
+     - first error's AxADDR[33:32] in [1:0] (0)
    * - 0x410
      - INT_ENABLE
      - RW
@@ -286,7 +307,7 @@ device granules that the build lacks are unmapped.
    * - 0x414
      - INT_STATUS
      - W1C
-     - [0] error, [1] migration done, [2] migration start refused, [3] rebalancer found no free slot
+     - [0] error, [1] migration done, [2] migration start refused, [3] rebalancer found no free slot (all 0)
    * - 0x500 + 8p
      - CNT_RD_LINES[p]
      - RO
@@ -348,8 +369,8 @@ device granules that the build lacks are unmapped.
      - RW
      - [6:0] slot, [8] stack (0)
 
-Counters are 32 bits wide and wrap. The C header ``sw/include/hbc_regs.h`` gives every offset, field
-and reset value.
+Counters are 32 bits wide, reset to 0 and wrap. The C header ``sw/include/hbc_regs.h`` gives every
+offset, field and reset value.
 
 Refused writes
 ~~~~~~~~~~~~~~
@@ -389,6 +410,22 @@ in its PC queue and, if its line is being copied by a migration, the end of that
 * A write made while every line in flight goes to a different PC with an empty queue, and no
   migration runs, completes by its 8th access cycle.
 
+Under load there is no bound in cycles, and PREADY can be held well past the 8th access cycle. A
+line in flight is admitted to its PC queue only when all of the following hold:
+
+* the queue has a free entry, and an entry is freed only by a column command of that PC,
+* for a write line, the write pool of its lane has a free line, which is freed when the data of a
+  WR has been sent,
+* it has won the round-robin admission of that PC, which takes one line per cycle from the ports'
+  read and write channels and the migration engine,
+* every earlier line of its own channel has been admitted, because each channel's lines pass the
+  address map and stack router in order.
+
+So the fence waits out the column commands of every PC that a line in flight targets. A PC whose
+queue is full issues none for the whole of a forced refresh, which includes tRFCab, and none while
+its stack's ``hbm_phy_ready`` is low, so an EXTENT or OWNER write can then hold PREADY until the
+PHY is ready again.
+
 When the write completes, every line checked against the old value is in its PC queue, where
 same-line order is kept, or has completed as a line outside every region. A port that becomes the owner can therefore use the granule as soon as the
 write completes, and none of its accesses can be overtaken by a line of the previous owner. The
@@ -399,10 +436,26 @@ Error log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The first error after ERR_STATUS was last zero is held in ERR_INFO and ERR_ADDR (the burst's AxADDR).
-If two ports report in one cycle, the lower port is the first. Later errors set their ERR_STATUS bit
-and bit 8. INT_STATUS bit 0 is set by every error, bit 1 when a migration completes, bit 2 when a
-start is refused, and bit 3 when the rebalancer leaves a region for lack of a free slot. ``irq`` is
-high while any bit of INT_STATUS and INT_ENABLE is set in both. It is registered.
+Later errors set their ERR_STATUS bit and bit 8.
+
+Each port passes its errors to the log one per cycle. Its four sources (burst errors of the read and
+write channels, revoked or region lines of each) take turns in round-robin order. Errors of
+different ports that reach the log at the same edge are taken together, and the lowest port is the
+first. ERR_STATUS, ERR_INFO, ERR_ADDR and INT_STATUS bit 0 change at that edge.
+
+* A burst error (protocol or isolation) reaches the log two edges after its burst leaves the decode
+  register, unless another source of the port is ahead of it.
+* On an idle channel (empty AR or AW FIFO and decode register, nothing in its splitter and no
+  burst error waiting) a burst
+  with its address handshake at edge h leaves the decode register at edge h + 2, so its error
+  reaches the log at edge h + 4. Both channels of every port have this same latency, so error
+  bursts taken at the same edge on idle channels of different ports are logged together.
+* A line error reaches the log a few cycles after the line is revoked at the ingress exit or found
+  outside every region, with no fixed delay from its handshake.
+
+INT_STATUS bit 0 is set by every error, bit 1 when a migration completes, bit 2 when a start is
+refused, and bit 3 when the rebalancer leaves a region for lack of a free slot. ``irq`` is high while
+any bit of INT_STATUS and INT_ENABLE is set in both. It is registered.
 
 Address mapping
 ---------------
@@ -479,9 +532,16 @@ THERM_STATUS, and the stack's hot flag is updated from it in the same cycle. The
 code is above THERM_CTRL's threshold and clears when it is below the threshold minus the hysteresis
 (taken as 0 if negative). A code first sampled at edge n, with every bit changing together, is seen
 in the hot flag and THERM_STATUS from edge n + 4. Where the bits of a change are sampled at edges n
-and n + 1, the new values are seen from edge n + 4 or n + 5, and the old ones hold until then. A
-THERM_CTRL write is applied to the code in force within two cycles. The hot flag halves the stack's
-refresh tick period.
+and n + 1, the new values are seen from edge n + 4 or n + 5, and the old ones hold until then. The
+hot flag halves the stack's refresh tick period.
+
+A THERM_CTRL write takes effect at the edge that ends its access phase (edge w), and a THERM_CTRL
+read from then on returns the new value. The hot flag is evaluated with the new threshold and
+hysteresis at the next edge at which a code is taken. With a steady code that is edge w + 1, so the
+result is seen in the flag and in THERM_STATUS from edge w + 2. If a change of the code is on its
+way through the synchronizers at w, the new code is the first one evaluated with the new values, and
+the result is seen together with that code, at the latest from edge w + 4. The flag holds its old
+value until then.
 
 HBM command interface
 ---------------------
@@ -638,8 +698,9 @@ not all refreshed together:
   to 0. P is REF_TREFI / 16, or REF_TREFI / 32 while the stack is hot, rounded down. REF_TREFI
   must be at least 32.
 * PC p of a stack (p counted within the stack) receives that pulse 3p cycles later.
-* A PC holds up to two pace credits. A pulse adds one, and every REFpb outside a forced refresh
-  takes one. A bank that owes one refresh or fewer is refreshed only while the PC holds two, which
+* A PC holds up to two pace credits and has none after reset. A pulse adds one, every REFpb
+  outside a forced refresh takes one, and a pulse and such a REFpb in the same cycle leave the count
+  as it was. A bank that owes one refresh or fewer is refreshed only while the PC holds two, which
   keeps one in reserve for a bank that was postponed. The PRE that closes an idle bank for its
   REFpb obeys the same rule.
 * A PC has two refresh timers, so at most two of its banks are inside tRFCpb at once. With the
@@ -663,6 +724,12 @@ queue issues only aged entries, row hits or not, oldest first and in either dire
 to writes on an aged write applies only while no read is aged, and the switch to reads on an aged
 read only while no write is aged. With both aged the mode holds.
 
+The age cap is internal. The cycle in which a request enters its PC queue is not seen at the ports,
+and we give no bound in cycles on the wait of a queued request, because an aged request still waits
+for older aged requests, its bank's timing, forced refreshes and ``hbm_phy_ready``. At the ports the
+age cap shows only in the command order, so a verifier must accept every order that the DRAM timing
+rules and Where requests meet allow.
+
 Where requests meet
 -------------------
 
@@ -671,7 +738,7 @@ Same host, same line
   write. A read and a write that are in flight together may see either order. The read returns the
   line as it stood after some prefix of that line's writes in AW order, containing at least every
   write whose B came before the read's AR and at most the writes whose AW came before the read's
-  beat. The same holds per line within a burst.
+  beat. The same holds per line segment within a burst.
 
 Different hosts
   They never meet on one line, because the owner table gives every device granule one port. When a
