@@ -1151,7 +1151,7 @@ struct PaceCheck {
 
   void clear() {
     for (int g = 0; g < kNumPcs; g++) {
-      credit[g] = 2;
+      credit[g] = 0;  // no pace credit after reset
       delivery[g].clear();
       charges[g].clear();
     }
