@@ -161,6 +161,9 @@ Properties
    * - ``write_leaves_once``
      - migration
      - a host write leaves the map at most once
+   * - ``writes_in_map_fit``
+     - migration
+     - the map never holds more host write lines than the checker's queue of 8 watch flags
 
 The service bound of ``oldest_progress`` is computed from the registers as the age cap plus
 2 x max(tRAS, WL + 2 + tWR, tRTP), 2 x tRP, tRFCab, tRFCpb, tRCD, tRC, tRTW, WL + 2 + tWTR_L,
@@ -169,6 +172,19 @@ bank, one turnaround, the two selection stages and the 15-cycle write stall. A r
 the oldest once the at most QUEUE_DEPTH - 1 requests ahead of it have issued, so QUEUE_DEPTH times
 this bound limits every wait. That product is not checked on its own. At the formal timings the
 bound is 83 cycles.
+
+The migration checker follows the writes to the watched line by their order, not by their tag.
+Every line of a write burst carries the burst's tag, so several lines of one tag can be in the map
+at once. The map keeps its lines in order, and the checker queues a watch flag for every host
+write it takes, one cycle after the input handshake, once the map has said whether the line
+matched a region. The flag at the head of the queue belongs to the next write that leaves. In the
+router each stack admits the lines of one channel in order, so the checker counts, per stack and
+tag, the admissions still to come before the last watched write is in its PC queue.
+
+A region's table and geometry change only while the region is disabled, so the checker drops the
+copy state, with the new location it had kept, at every change of the region configuration. In
+the benches the watch then moves to the next line that the engine copies. In the harness the
+region configuration never changes.
 
 The isolation checker sees a line leave the ingress when a request register that was empty or
 handed over in the previous cycle is valid. The line was then placed at the last edge, so it is
@@ -281,7 +297,11 @@ The same checkers were compiled into the scheduler bench (both builds), the smal
 and the small migration bench, and every test there passed with them. The migration bench has nine
 tests, among them writes in the same cycle as the copy of their line, a sweep of the copy pointer
 and writes across the swap. Whether the watched line also saw host writes during its copy in those
-runs was not measured. The large top-level benches were not rerun with them.
+runs was not measured.
+
+The migration checker that follows writes by their order was run in the top-level and migration
+benches of both builds, and every test passed. In the large build migration_live also ran with
+seeds 1 to 4, and top_mig_eight_buckets with seeds 2 to 5.
 
 The reworked ingress checker was compiled into the small top-level bench, and its 30 tests were run
 once with it. 29 passed. ``small.reset_keeps_dram`` failed on HBM bank-state rules across its
@@ -295,6 +315,18 @@ Findings
 --------
 
 No property failed within its depth.
+
+In the large build, ``write_after_copy_to_new`` fired in migration_live (seed 111) and
+top_mig_eight_buckets (seed 1), while every read returned the expected data. The checker then
+followed the watched write through the map by its tag. In migration_live the watched line 0x400003
+was the second line of a four-line WRAP burst (lines 0x400002, 0x400003, 0x400000 and 0x400001,
+tag 62). Line 0x400002 left first, was taken for the watched write, and its location (stack 0,
+PC 20, bank 4) was compared with the copy write's (stack 0, PC 16, bank 2). The watched write left
+one cycle later at the copy write's location. All four firings in top_mig_eight_buckets had the
+same cause. We traced both runs, and three more seeds of each test, and matched every write of
+port 0 to its line by the map's order. Every write to a copied line went to the copy read's
+location before its copy, none left during it, and every one after it went to the copy write's
+location. No write was lost or misplaced, and the checker was corrected as described above.
 
 The isolation task failed at step 6 on the ingress that checked ownership once per burst, when the
 burst was decoded. The ingress now checks every line again at its exit and fences extent and owner
@@ -330,9 +362,15 @@ Not covered
 * The migration task does not reach a copy. The start check alone reads 64 entries one per cycle,
   so no copy read can leave before about cycle 70, and a cover run took over ten minutes to reach
   step 77 before it was stopped. Within depth 10 the task checks only the host map with a
-  migration that has not started (``write_leaves_once`` and ``write_before_copy_to_old``). In the
+  migration that has not started (``write_leaves_once``, ``writes_in_map_fit`` and
+  ``write_before_copy_to_old``). In the
   Verilator benches ``rtl/chk/hbc_migrate_prop_bind.sv`` binds the checker to the first port's
-  write map, and it watches the first line that the engine copies.
+  write map, and it watches the first line that the engine copies after reset or after the last
+  change of the region configuration. That line sees few host writes (none to five per test in the
+  runs above), so the properties are exercised on only a handful of writes. A planted fault that
+  sends host writes to a finished bucket to its old slot until the swap was caught in
+  migration_live and top_mig_eight_buckets by the read checks and the map checker, but not by this
+  checker, because the watched line took no write in that window.
 * Depth 12 of the scheduler reaches no ACT after a PRE to the same bank and no RD after a WR to
   the same bank group. tRP and tRC before a reopen, WL + 2 + tWTR_L, and the refresh allowance (two
   ticks are 24 cycles apart) are therefore checked only in simulation. The same holds for

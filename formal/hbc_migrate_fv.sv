@@ -330,6 +330,8 @@ module hbc_migrate_fv
       .host_out_valid  (host_out_valid),
       .host_out_ready  (host_out_ready),
       .host_out_req    (host_out_req),
+      .host_err_valid  (host_err_valid),
+      .host_err_tag    (host_err_tag),
       .host_adm_valid  (host_adm_valid),
       .host_adm_tag    (host_adm_tag),
       .mig_map_valid   (mig_map_valid),
@@ -340,6 +342,7 @@ module hbc_migrate_fv
       .mig_out_req     (mig_out_req),
       .mig_adm_wr_valid(mig_adm_wr_valid),
       .mig_adm_wr_tag  (mig_adm_wr_tag),
+      .cfg_region      (cfg_region),
       .watch_line      (watch_line_q)
   );
 

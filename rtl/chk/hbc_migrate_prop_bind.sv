@@ -10,6 +10,8 @@ bind hbc_top hbc_migrate_prop_chk #(
     .host_out_valid  (map_out_valid[1]),
     .host_out_ready  (map_out_ready[1]),
     .host_out_req    (map_out_req[1]),
+    .host_err_valid  (map_err_valid[1]),
+    .host_err_tag    (map_err_tag[1]),
     .host_adm_valid  (ingress_adm_valid[0]),
     .host_adm_tag    (ingress_adm_tag[0]),
     .mig_map_valid   (map_in_valid[MIG_MAP]),
@@ -20,5 +22,6 @@ bind hbc_top hbc_migrate_prop_chk #(
     .mig_out_req     (map_out_req[MIG_MAP]),
     .mig_adm_wr_valid(mig_adm_wr_valid),
     .mig_adm_wr_tag  (mig_adm_wr_tag),
+    .cfg_region      (cfg_region),
     .watch_line      ('0)
 );

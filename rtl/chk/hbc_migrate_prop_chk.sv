@@ -5,37 +5,61 @@ module hbc_migrate_prop_chk
     parameter int unsigned TAG_SPACE   = 1 << TAG_W,
     parameter bit          WATCH_FIRST = 1'b0         // watch the first line the engine copies
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      host_in_valid,
-    input logic                                      host_in_ready,
-    input hbc_line_req_t                             host_in_req,
-    input logic          [NUM_STACKS-1:0]            host_out_valid,
-    input logic          [NUM_STACKS-1:0]            host_out_ready,
-    input hbc_mem_req_t                              host_out_req,
-    input logic          [NUM_STACKS-1:0]            host_adm_valid,
-    input logic          [NUM_STACKS-1:0][TAG_W-1:0] host_adm_tag,
-    input logic                                      mig_map_valid,
-    input logic                                      mig_map_ready,
-    input hbc_line_req_t                             mig_map_req,
-    input logic          [NUM_STACKS-1:0][      1:0] mig_out_valid,
-    input logic          [NUM_STACKS-1:0][      1:0] mig_out_ready,
-    input hbc_mem_req_t                              mig_out_req,
-    input logic          [NUM_STACKS-1:0]            mig_adm_wr_valid,
-    input logic          [NUM_STACKS-1:0][TAG_W-1:0] mig_adm_wr_tag,
-    input logic          [DEV_LINE_W-1:0]            watch_line
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         host_in_valid,
+    input logic                                         host_in_ready,
+    input hbc_line_req_t                                host_in_req,
+    input logic            [ NUM_STACKS-1:0]            host_out_valid,
+    input logic            [ NUM_STACKS-1:0]            host_out_ready,
+    input hbc_mem_req_t                                 host_out_req,
+    input logic                                         host_err_valid,
+    input logic            [      TAG_W-1:0]            host_err_tag,
+    input logic            [ NUM_STACKS-1:0]            host_adm_valid,
+    input logic            [ NUM_STACKS-1:0][TAG_W-1:0] host_adm_tag,
+    input logic                                         mig_map_valid,
+    input logic                                         mig_map_ready,
+    input hbc_line_req_t                                mig_map_req,
+    input logic            [ NUM_STACKS-1:0][      1:0] mig_out_valid,
+    input logic            [ NUM_STACKS-1:0][      1:0] mig_out_ready,
+    input hbc_mem_req_t                                 mig_out_req,
+    input logic            [ NUM_STACKS-1:0]            mig_adm_wr_valid,
+    input logic            [ NUM_STACKS-1:0][TAG_W-1:0] mig_adm_wr_tag,
+    input hbc_region_cfg_t [NUM_REGIONS-1:0]            cfg_region,
+    input logic            [ DEV_LINE_W-1:0]            watch_line
 );
 
   localparam int unsigned SPACE_W = $clog2(TAG_SPACE);
   localparam int unsigned LOC_W = STACK_W + PC_W + BANK_W + ROW_W + COL_W;
   localparam int unsigned LINES_W = 7;  // lines of one write burst in the map
+  localparam int unsigned MAP_DEPTH = 8;  // host write lines the map can hold, with margin
+  localparam int unsigned MAP_COUNT_W = $clog2(MAP_DEPTH + 1);
 
   typedef logic [LOC_W-1:0] loc_t;
 
+  // REGION CHANGES
+  // A region's table and geometry change only while it is disabled, so every
+  // change of the region configuration drops the copy state and its new
+  // location.
+  hbc_region_cfg_t [NUM_REGIONS-1:0] cfg_region_q;
+  logic                              retire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_region_q <= '0;
+    end else begin
+      cfg_region_q <= cfg_region;
+    end
+  end
+
+  assign retire = (cfg_region != cfg_region_q);
+
   // WATCHED LINE
-  // In simulation the first copied line is watched, from its copy read on.
+  // In simulation the first line copied after reset or after the last region
+  // change is watched, from its copy read on.
   logic [DEV_LINE_W-1:0] line;
   logic                  line_known;
+  logic                  rearm;
 
   if (WATCH_FIRST) begin : g_first
     logic                  first_q;
@@ -46,6 +70,8 @@ module hbc_migrate_prop_chk
       if (!rst_n) begin
         first_q      <= 1'b0;
         first_line_q <= '0;
+      end else if (retire) begin
+        first_q <= 1'b0;
       end else if (!first_q && mig_map_valid && !mig_map_req.is_write) begin
         first_q      <= 1'b1;
         first_line_q <= mig_map_req.line;
@@ -54,10 +80,12 @@ module hbc_migrate_prop_chk
 
     assign line = first_q ? first_line_q : mig_map_req.line;
     assign line_known = first_q;
+    assign rearm = retire;
     assign unused_watch = ^watch_line;
   end else begin : g_given
     assign line = watch_line;
     assign line_known = 1'b1;
+    assign rearm = 1'b0;
   end
 
   // LOCATIONS AT THE MAP OUTPUTS
@@ -96,57 +124,113 @@ module hbc_migrate_prop_chk
   };
   assign mig_loc = {mig_stack, mig_out_req.pc, mig_out_req.bank, mig_out_req.row, mig_out_req.col};
 
-  // HOST WRITES IN THE MAP AND THE ROUTER
+  // HOST WRITES IN THE MAP
+  // Every line of a write burst carries the burst's tag, so a tag alone does
+  // not name the watched line. The map keeps its lines in order, so the watch
+  // flags follow them in a queue. A line is queued one cycle after its input
+  // handshake, when the map has said whether it matched a region.
   logic [TAG_SPACE-1:0][LINES_W-1:0] in_any_q;  // host writes between map input and output
-  logic [TAG_SPACE-1:0]              in_map_q;  // the same, to the watched line
-  logic [TAG_SPACE-1:0]              in_router_q;  // left the map, not yet admitted to a PC queue
-  logic [  SPACE_W-1:0]              in_slot;
-  logic [  SPACE_W-1:0]              out_slot;
-  logic                              host_in_fire;
-  logic                              watched_in;
-  logic                              watched_out;
-  logic [TAG_SPACE-1:0]              admitted;
+  logic [MAP_DEPTH-1:0] map_watch_q;  // watch flag of each line in the map, oldest first
+  logic [MAP_COUNT_W-1:0] map_count_q;
+  logic pend_q;  // write taken by the map in the last cycle
+  logic pend_watched_q;
+  logic [TAG_W-1:0] pend_tag_q;
+  logic [SPACE_W-1:0] in_slot;
+  logic [SPACE_W-1:0] out_slot;
+  logic [SPACE_W-1:0] err_slot;
+  logic host_in_fire;
+  logic host_wr_out;
+  logic pend_push;
+  logic watched_in;
+  logic watched_out;
+  logic [MAP_DEPTH-1:0] map_watch_next;
+  logic [MAP_COUNT_W-1:0] map_count_left;
 
   assign in_slot      = SPACE_W'(host_in_req.tag);
   assign out_slot     = SPACE_W'(host_out_req.tag);
+  assign err_slot     = SPACE_W'(host_err_tag);
   assign host_in_fire = host_in_valid && host_in_ready && host_in_req.is_write;
+  assign host_wr_out  = host_out_fire && host_out_req.is_write;
   assign watched_in   = host_in_fire && line_known && (host_in_req.line == line);
-  assign watched_out  = host_out_fire && host_out_req.is_write && in_map_q[out_slot];
+  assign watched_out  = host_wr_out && map_watch_q[0];
+  assign pend_push    = pend_q && !(host_err_valid && host_err_tag == pend_tag_q);
 
   always_comb begin
-    admitted = '0;
-    for (int s = 0; s < NUM_STACKS; s++) begin
-      if (host_adm_valid[s]) begin
-        admitted[SPACE_W'(host_adm_tag[s])] = 1'b1;
+    map_watch_next = host_wr_out ? (map_watch_q >> 1) : map_watch_q;
+    map_count_left = map_count_q - MAP_COUNT_W'(host_wr_out);
+    if (rearm) begin
+      map_watch_next = '0;
+    end
+    for (int k = 0; k < MAP_DEPTH; k++) begin
+      if (pend_push && map_count_left == MAP_COUNT_W'(k)) begin
+        map_watch_next[k] = pend_watched_q && !rearm;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_any_q    <= '0;
-      in_map_q    <= '0;
-      in_router_q <= '0;
+      in_any_q       <= '0;
+      map_watch_q    <= '0;
+      map_count_q    <= '0;
+      pend_q         <= 1'b0;
+      pend_watched_q <= 1'b0;
+      pend_tag_q     <= '0;
     end else begin
       for (int t = 0; t < TAG_SPACE; t++) begin
-        if ((host_in_fire && in_slot == SPACE_W'(t))
-            != (host_out_fire && host_out_req.is_write && out_slot == SPACE_W'(t))) begin
-          in_any_q[t] <= (host_in_fire && in_slot == SPACE_W'(t)) ? in_any_q[t] + 1'b1
-                                                                : in_any_q[t] - 1'b1;
-        end
-        if (watched_in && in_slot == SPACE_W'(t)) begin
-          in_map_q[t] <= 1'b1;
-        end else if (watched_out && out_slot == SPACE_W'(t)) begin
-          in_map_q[t] <= 1'b0;
-        end
-        if (watched_out && out_slot == SPACE_W'(t)) begin
-          in_router_q[t] <= 1'b1;
-        end else if (admitted[t]) begin
-          in_router_q[t] <= 1'b0;
+        in_any_q[t] <= in_any_q[t] + LINES_W'(host_in_fire && in_slot == SPACE_W'(t))
+                     - LINES_W'(host_wr_out && out_slot == SPACE_W'(t))
+                     - LINES_W'(host_err_valid && err_slot == SPACE_W'(t));
+      end
+      map_watch_q    <= map_watch_next;
+      map_count_q    <= map_count_left + MAP_COUNT_W'(pend_push);
+      pend_q         <= host_in_fire;
+      pend_watched_q <= watched_in;
+      pend_tag_q     <= host_in_req.tag;
+    end
+  end
+
+  // HOST WRITES IN THE ROUTER
+  // The router admits each stack's lines of one channel in order, so per stack
+  // and tag a count of admissions tells when the last watched write is in.
+  logic [NUM_STACKS-1:0][TAG_SPACE-1:0][LINES_W-1:0] router_lines_q;  // left the map, not admitted
+  logic [NUM_STACKS-1:0][TAG_SPACE-1:0][LINES_W-1:0] router_watch_q;  // admissions left
+  logic [NUM_STACKS-1:0][TAG_SPACE-1:0] router_leave;
+  logic [NUM_STACKS-1:0][TAG_SPACE-1:0] router_admit;
+  logic in_router;
+
+  always_comb begin
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      for (int t = 0; t < TAG_SPACE; t++) begin
+        router_leave[s][t] = host_wr_out && (host_stack == STACK_W'(s))
+                           && (out_slot == SPACE_W'(t));
+        router_admit[s][t] = host_adm_valid[s] && (SPACE_W'(host_adm_tag[s]) == SPACE_W'(t));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      router_lines_q <= '0;
+      router_watch_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STACKS; s++) begin
+        for (int t = 0; t < TAG_SPACE; t++) begin
+          router_lines_q[s][t] <= router_lines_q[s][t] + LINES_W'(router_leave[s][t])
+                                - LINES_W'(router_admit[s][t]);
+          if (rearm) begin
+            router_watch_q[s][t] <= '0;
+          end else if (watched_out && router_leave[s][t]) begin
+            router_watch_q[s][t] <= router_lines_q[s][t] - LINES_W'(router_admit[s][t]) + 1'b1;
+          end else if (router_admit[s][t] && router_watch_q[s][t] != '0) begin
+            router_watch_q[s][t] <= router_watch_q[s][t] - 1'b1;
+          end
         end
       end
     end
   end
+
+  assign in_router = (router_watch_q != '0);
 
   // COPY OF THE WATCHED LINE
   // A later copy of the same line starts the sequence again.
@@ -168,7 +252,7 @@ module hbc_migrate_prop_chk
 
   assign copy_rd_start = mig_map_valid && mig_map_ready && !mig_map_req.is_write
                       && (mig_map_req.line == line);
-  assign copy_wr_start = mig_map_valid && mig_map_ready && mig_map_req.is_write
+  assign copy_wr_start = copy_rd_q && mig_map_valid && mig_map_ready && mig_map_req.is_write
                       && (mig_map_req.line == line);
   assign copy_rd_out   = copy_rd_q && !old_seen_q && mig_rd_out_fire
                       && (mig_out_req.tag == copy_rd_tag_q);
@@ -195,29 +279,39 @@ module hbc_migrate_prop_chk
       before_seen_q <= 1'b0;
       before_loc_q  <= '0;
     end else begin
-      if (copy_rd_start) begin
+      // At a region change a given line keeps a copy read of the same cycle,
+      // while the first copied line is chosen again.
+      if (copy_rd_start && !rearm) begin
         copy_rd_q     <= 1'b1;
         copy_wr_q     <= 1'b0;
         copy_done_q   <= 1'b0;
         copy_rd_tag_q <= mig_map_req.tag;
         old_seen_q    <= 1'b0;
         new_seen_q    <= 1'b0;
+      end else if (retire) begin
+        copy_rd_q   <= 1'b0;
+        copy_wr_q   <= 1'b0;
+        copy_done_q <= 1'b0;
+        old_seen_q  <= 1'b0;
+        new_seen_q  <= 1'b0;
       end
-      if (copy_wr_start) begin
-        copy_wr_q     <= 1'b1;
-        copy_wr_tag_q <= mig_map_req.tag;
+      if (!retire) begin
+        if (copy_wr_start) begin
+          copy_wr_q     <= 1'b1;
+          copy_wr_tag_q <= mig_map_req.tag;
+        end
+        if (copy_rd_out) begin
+          old_seen_q <= 1'b1;
+        end
+        if (copy_wr_out) begin
+          new_seen_q <= 1'b1;
+          new_loc_q  <= mig_loc;
+        end
+        if (copy_admit) begin
+          copy_done_q <= 1'b1;
+        end
       end
-      if (copy_rd_out) begin
-        old_seen_q <= 1'b1;
-      end
-      if (copy_wr_out) begin
-        new_seen_q <= 1'b1;
-        new_loc_q  <= mig_loc;
-      end
-      if (copy_admit) begin
-        copy_done_q <= 1'b1;
-      end
-      if (copy_done_q && copy_rd_start) begin
+      if (retire || (copy_done_q && copy_rd_start)) begin
         before_seen_q <= 1'b0;
       end else if (watched_out && !copy_rd_q && !before_seen_q) begin
         before_seen_q <= 1'b1;
@@ -237,14 +331,15 @@ module hbc_migrate_prop_chk
   logic before_ok;
   logic fence_ok;
   logic once_ok;
+  logic depth_ok;
 
   assign copy_busy = copy_rd_q && !copy_done_q;
   assign held_ok = !(watched_out && copy_busy);
   assign new_ok = !(watched_out && copy_done_q) || (host_loc == new_loc_q);
   assign before_ok = !(watched_out && !copy_rd_q && before_seen_q) || (host_loc == before_loc_q);
-  assign fence_ok  = !(copy_rd_out && (in_router_q != '0 || (before_seen_q
-                   && mig_loc != before_loc_q)));
-  assign once_ok = !(host_out_fire && host_out_req.is_write && in_any_q[out_slot] == '0);
+  assign fence_ok = !(copy_rd_out && (in_router || (before_seen_q && mig_loc != before_loc_q)));
+  assign once_ok = !(host_wr_out && (in_any_q[out_slot] == '0 || map_count_q == '0));
+  assign depth_ok = !(pend_push && map_count_left == MAP_COUNT_W'(MAP_DEPTH));
 
   write_held_during_copy :
   assert property (@(posedge clk) disable iff (!rst_n) held_ok);
@@ -256,6 +351,8 @@ module hbc_migrate_prop_chk
   assert property (@(posedge clk) disable iff (!rst_n) fence_ok);
   write_leaves_once :
   assert property (@(posedge clk) disable iff (!rst_n) once_ok);
+  writes_in_map_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) depth_ok);
 
 
   // REACHABILITY
