@@ -366,11 +366,14 @@ Not covered
   ``write_before_copy_to_old``). In the
   Verilator benches ``rtl/chk/hbc_migrate_prop_bind.sv`` binds the checker to the first port's
   write map, and it watches the first line that the engine copies after reset or after the last
-  change of the region configuration. That line sees few host writes (none to five per test in the
-  runs above), so the properties are exercised on only a handful of writes. A planted fault that
-  sends host writes to a finished bucket to its old slot until the swap was caught in
-  migration_live and top_mig_eight_buckets by the read checks and the map checker, but not by this
-  checker, because the watched line took no write in that window.
+  change of the region configuration. That line sees few host writes. Over the large-build
+  migration tests and the extra seeds above, ``write_after_copy_seen`` was hit 121 times, 97 of them
+  in top_mig_pointer_sweep, and in most tests between none and seven times. Because the watch
+  starts at the copy read, ``write_before_copy_to_old`` and the location part of
+  ``copy_after_writes`` never apply in the benches, and ``copy_read_seen`` is never hit there. A
+  planted fault that sends host writes to a finished bucket to its old slot until the swap was
+  caught in migration_live and top_mig_eight_buckets by the read checks and the map checker, but
+  not by this checker, because the watched line took no write in that window.
 * Depth 12 of the scheduler reaches no ACT after a PRE to the same bank and no RD after a WR to
   the same bank group. tRP and tRC before a reopen, WL + 2 + tWTR_L, and the refresh allowance (two
   ticks are 24 cycles apart) are therefore checked only in simulation. The same holds for

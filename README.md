@@ -119,7 +119,7 @@ that was running other builds and a layout at the same time.
 | p99 read latency at half load with hot refresh is 21% above refresh off, and 34% at 0.4 load (refresh_spread). | This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. |
 | After a block reset the refresh credits restart at zero. | The DRAM is not reset, so refreshes it was owed before the reset and the 1,024 recovery cycles are not paid back, and a bank can pass its postponement allowance across a reset. |
 | With a tick period under 8 x tRFCpb more forced REFabs occur. | The two shared refresh timers allow two REFpbs in flight per PC. |
-| In the top-level benches the migration properties watch one line, the first that the engine copies, and it takes at most a few host writes per test. | A planted fault that sent writes to a finished bucket to its old slot until the swap was caught by the read checks and the map checker, but not by these properties. Several watched lines, or a test that writes the watched line between its copy and the swap, would close this. |
+| In the top-level benches the migration properties watch one line from its copy read on, and in most tests it takes only a few host writes. | Only top_mig_pointer_sweep aims writes at it (97 of the 121 checked writes after a copy in the large-build migration tests). The checks of writes before the copy never apply there. A planted fault that sent writes to a finished bucket to its old slot until the swap was caught by the read checks and the map checker, but not by these properties. |
 | The formal scheduler tasks fail (listed in `dv/known_failures.txt`). | Their harness and property checker still read the raw timing registers, which the redesigned scheduler no longer takes, so the checker is also left out of `rtl/hbc_chk.f`. |
 | Formal depth is short of some cases. | The migration proof (depth 10) ends before the first copy, which needs about 70 cycles. The scheduler depth of 12 reaches no reopen of a bank and no tWTR_L case. These run in simulation only. |
 | `make formal` fails, so it is not in CI, and `make mutants` fails and is not in CI either. | The lines were drawn before the scheduler redesign, so three rows name lines the current RTL no longer holds. Rows 17 and 28 survive and need new tests (a staging lookup in the map bench, a REGION_STACK read-back per region), and rows 7, 20, 23 and 29 have no finished eqy proof. |
