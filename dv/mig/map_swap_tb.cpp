@@ -139,8 +139,9 @@ struct Bench {
 
     const int region = 2;
     const int other = 5;
-    const int size_log2 = 10;
-    const uint64_t base = uint64_t(3) << 10;
+    int size_log2 = 10;
+    uint64_t base = uint64_t(3) << 10;
+    const int other_size_log2 = 10;
     const uint64_t other_base = uint64_t(9) << 10;
     uint64_t stack_base[NUM_REGIONS][2] = {};
     Entry cur[NUM_REGIONS][ENTRIES];
@@ -197,7 +198,7 @@ struct Bench {
             bool enabled = (r == region) || (r == other);
             uint64_t b = (r == region) ? base : (r == other) ? other_base : 0;
             put_bits(top->cfg_region, r * REGION_CFG_W, DEV_LINE_W, b);
-            put_bits(top->cfg_region, r * REGION_CFG_W + DEV_LINE_W, 5, uint64_t(size_log2));
+            put_bits(top->cfg_region, r * REGION_CFG_W + DEV_LINE_W, 5, uint64_t(r == other ? other_size_log2 : size_log2));
             put_bits(top->cfg_region, r * REGION_CFG_W + DEV_LINE_W + 5, 1, enabled);
             for (int i = 0; i < ENTRIES; i++) {
                 put_bits(top->cfg_cur_table, (r * ENTRIES + i) * ENTRY_W, SLOT_W, uint64_t(cur[r][i].slot));
@@ -238,11 +239,11 @@ struct Bench {
     Pick other_request() {
         Pick p;
         int b = rand_int(0, ENTRIES - 1);
-        uint64_t o = uint64_t(rand_int(0, int(offsets()) - 1));
+        uint64_t o = uint64_t(rand_int(0, (1 << (other_size_log2 - 6)) - 1));
         p.valid = true;
         p.is_write = chance(60);
         p.line = other_base + ((o << 6) | uint64_t(b ^ fold_offset(o)));
-        p.expect = locate(stack_base[other][cur[other][b].stack], size_log2, cur[other][b], o);
+        p.expect = locate(stack_base[other][cur[other][b].stack], other_size_log2, cur[other][b], o);
         return p;
     }
 
@@ -471,6 +472,37 @@ static bool test_start(Bench& tb) {
     return tb.sent == tb.received;
 }
 
+// LARGE REGIONS
+// The swap and start tests use regions of 1,024 lines, whose bucket offsets have 4 bits, so the
+// offset fold never sees two bits land on one bucket bit. Here region 2 is 2^12 to 2^20 lines with
+// no migration, and every request must end at its current entry.
+static bool test_large_region(Bench& tb) {
+    int runs = 0;
+    for (int size_log2 : {12, 14, 17, 20}) {
+        tb.size_log2 = size_log2;
+        tb.base = uint64_t(1) << size_log2;
+        tb.new_tables(0);
+        tb.ms = MigState{};
+        tb.reset_dut();
+        for (int t = 0; t < 600; t++) {
+            tb.out_stall = tb.chance(5);
+            Bench::Pick pick;
+            if (tb.chance(10)) {
+                pick = tb.other_request();
+            } else if (tb.chance(90)) {
+                int b = tb.rand_int(0, ENTRIES - 1);
+                uint64_t o = uint64_t(tb.rand_int(0, int(tb.offsets()) - 1));
+                pick = tb.region_request(b, o, tb.cur[tb.region][b]);
+            }
+            tb.step(pick);
+        }
+        if (!tb.drain()) return false;
+        runs++;
+    }
+    std::printf("  [%s] %d region sizes, %d requests\n", tb.test_name.c_str(), runs, tb.received);
+    return tb.sent == tb.received;
+}
+
 typedef bool (*TestFn)(Bench&);
 
 int main(int argc, char** argv) {
@@ -485,6 +517,7 @@ int main(int argc, char** argv) {
     } cases[] = {
         {"map_swap", test_swap},
         {"map_start", test_start},
+        {"map_large_region", test_large_region},
     };
 
     int passed = 0;

@@ -786,6 +786,52 @@ static void test_regions() {
   write_ok(HBC_MIG_REGION, 0);
 }
 
+// REGION FIELDS PER REGION AND STACK
+// Each region and stack gets its own values, so a read or an output that takes another region's or
+// stack's field shows up. Every region is disabled here, and the old values are put back.
+static void test_region_stacks() {
+  std::vector<uint32_t> old_base(kRegions), old_stack(kRegions * kStacks), old_share(kRegions * kStacks);
+  for (unsigned r = 0; r < kRegions; r++) {
+    old_base[r] = read_ok(HBC_REGION_BASE(r));
+    for (unsigned s = 0; s < kStacks; s++) {
+      old_stack[r * kStacks + s] = read_ok(HBC_REGION_STACK_BASE(r, s));
+      old_share[r * kStacks + s] = read_ok(HBC_REGION_SHARE(r, s));
+    }
+  }
+
+  auto base_of = [](unsigned r) { return ((r + 1) * 0x5A5u << 10) & low_mask(kDevLineW); };
+  auto stack_of = [](unsigned r, unsigned s) { return (0x13579Bu * (r * kStacks + s + 1)) & low_mask(kStackLineW); };
+  auto share_of = [](unsigned r, unsigned s) { return (11 + 17 * (r * kStacks + s)) % 256 | ((3 + 5 * r + s) % 128) << 8; };
+  for (unsigned r = 0; r < kRegions; r++) {
+    write_ok(HBC_REGION_BASE(r), base_of(r));
+    for (unsigned s = 0; s < kStacks; s++) {
+      write_ok(HBC_REGION_STACK_BASE(r, s), stack_of(r, s));
+      write_ok(HBC_REGION_SHARE(r, s), share_of(r, s));
+    }
+  }
+  for (unsigned r = 0; r < kRegions; r++) {
+    check(read_ok(HBC_REGION_BASE(r)) == base_of(r), "REGION_BASE[%u] readback", r);
+    g_top->probe_region = r;
+    for (unsigned s = 0; s < kStacks; s++) {
+      check(read_ok(HBC_REGION_STACK_BASE(r, s)) == stack_of(r, s), "REGION_STACK_BASE[%u][%u] readback", r, s);
+      check(read_ok(HBC_REGION_SHARE(r, s)) == share_of(r, s), "REGION_SHARE[%u][%u] readback", r, s);
+      g_top->probe_stack = s;
+      g_top->eval();
+      check(g_top->probe_region_base == base_of(r), "cfg_region[%u] base output", r);
+      check(g_top->probe_stack_base == stack_of(r, s), "cfg_region_stack[%u][%u] base output", r, s);
+      check(g_top->probe_share == share_of(r, s), "cfg_region_stack[%u][%u] share output", r, s);
+    }
+  }
+
+  for (unsigned r = 0; r < kRegions; r++) {
+    write_ok(HBC_REGION_BASE(r), old_base[r]);
+    for (unsigned s = 0; s < kStacks; s++) {
+      write_ok(HBC_REGION_STACK_BASE(r, s), old_stack[r * kStacks + s]);
+      write_ok(HBC_REGION_SHARE(r, s), old_share[r * kStacks + s]);
+    }
+  }
+}
+
 // TABLE AND STAGING RULES
 static void test_table_rules() {
   const unsigned r = 2;
@@ -1220,6 +1266,7 @@ int main(int argc, char **argv) {
   run_test("tables", [&] { test_tables(rng); });
   run_test("extent_fence", test_fence);
   run_test("regions", test_regions);
+  run_test("region_stacks", test_region_stacks);
   run_test("table_rules", test_table_rules);
   run_test("mig_ctrl", test_mig_ctrl);
   run_test("rebal_and_swap", test_rebal_and_swap);

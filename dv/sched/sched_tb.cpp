@@ -1512,6 +1512,29 @@ std::vector<Skew> skews() {
   };
 }
 
+void test_max_spacing(Env& env, Result& res) {
+  // Every spacing at the largest value the schedulers use (63, and 57 for tWR and tWTR, so that
+  // WL + 2 + tWR fits). The command ages saturate at 63, so a rule that needs an age above its
+  // spacing never clears and the PC stops.
+  HbmTiming& t = env.timing;
+  const int top = 63;
+  const int write_top = top - t.wl - 2;
+  t.rcd = t.rp = t.ras = t.rrd_s = t.rrd_l = t.faw = top;
+  t.ccd_s = t.ccd_l = t.rtw = t.rtp = t.rrefd = top;
+  t.rc = t.ras + t.rp;
+  t.wtr_s = t.wtr_l = t.wr = write_top;
+  env.start();
+  RandomTraffic mix;
+  mix.banks = all_banks();
+  mix.hit_frac = 0.5;
+  mix.write_frac = 0.5;
+  env.traffic = mix;
+  env.enq_prob = 0.3;
+  random_test(env, res, 30000);
+  if (!env.failed && (env.model().reads() < 100 || env.model().writes() < 100))
+    env.fail("too few column commands at the largest spacings");
+}
+
 void test_register_sensitivity(Env& env, Result& res, const std::vector<std::string>& plusargs) {
   std::string silent;
   int caught = 0;
@@ -1576,6 +1599,7 @@ int main(int argc, char** argv) {
       {"sched_near_full_war", test_near_full_war},
       {"sched_refpb_pacing", test_refpb_pacing},
       {"sched_reset_recovery", test_reset_recovery},
+      {"sched_max_spacing", test_max_spacing},
   };
 
   std::string only;
