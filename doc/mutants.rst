@@ -15,16 +15,18 @@ Running
 
 ``make mutants`` runs ``JOBS`` mutants at a time (``nproc`` by default), each with one compile
 job. The unmutated top-level build runs first and alone, with all ``JOBS`` slots, and fills the
-ccache that the top-level mutants then hit. Before a kill is counted, every test named in the table
-is run once on an unmutated copy of its bench and must pass.
+ccache that the top-level mutants then hit. The top-level mutants and the equivalence proofs start
+next, because they take longest. Before a kill is counted, every test named in the table is run
+once on an unmutated copy of its bench and must pass.
 
 * ``MUTANTS="3 17"`` runs only those rows.
-* ``MUTANT_BUILD_LIMIT`` and ``MUTANT_TEST_LIMIT`` set the wall-clock limits of one build and one
-  test run (1,800 s and 900 s).
-* Every mutant leaves ``build.log``, ``test.log`` and a one-line ``result`` in its folder.
+* ``MUTANT_BUILD_LIMIT`` and ``MUTANT_TEST_LIMIT`` set the wall-clock limits of one build or proof
+  and of one test run (1,800 s and 900 s).
+* Every mutant leaves ``build.log``, ``test.log`` (or ``eqy/eqy.log``) and a one-line ``result`` in
+  its folder.
 
-The run prints one PASS or FAIL line per unmutated test and per mutant, and closes with
-``N passed, N failed``. It exits non-zero when any line fails.
+The run prints one PASS or FAIL line per unmutated test and per mutant, a count of killed, proved
+and waived rows, and closes with ``N passed, N failed``. It exits non-zero when any line fails.
 
 Verdicts
 --------
@@ -37,44 +39,53 @@ Verdicts
    * - killed (assertion)
      - a bound checker in ``rtl/chk`` fired while the named test ran
    * - killed (watchdog)
-     - the testbench's cycle watchdog stopped the test because no progress was made
+     - a cycle bound of the testbench stopped the test (no progress, no command, or the oldest
+       request past its bound)
    * - killed (mismatch)
      - the named test failed on a data or model check
+   * - equivalent (eqy)
+     - eqy proved the mutated module equal to the original
    * - survived
      - the named test passed with the mutant in place
    * - error
-     - the copy could not be made, the bench did not build, the run crashed, or the test ran past
-       its wall-clock limit
+     - the copy could not be made, the bench did not build, the proof did not finish, the run
+       crashed, or the test ran past its wall-clock limit
 
-A build error or a time-out is never a kill. A mutant fails the run unless its table row says
-killed and the run kills it, says equivalent and eqy proves it equal to the original, or says
-waived and it survives. At most two rows may be waived, and each waiver gives its reason below.
+A build error or a time-out is never a kill. A row passes when its result column says killed and
+the run kills it, says equivalent and eqy proves it, or says waived and it survives. Every other
+outcome fails the run, so a survivor fails until it gets a new test, a proof or a waiver, and a
+row that can no longer be applied or built fails as well. The table itself is checked first. It
+must hold 30 rows, 15 of them control, every location must name an RTL file, and every waived or
+equivalent row must give its reason in the note column. At most two rows may be waived.
 
 For an equivalent row the run does not simulate. It reads the original and the mutated file with
 the small build's packages into eqy (``read_slang``, then ``prep``) and proves every partition with
-the ``sat`` strategy. The proof is made at the module's default parameters.
+the ``sat`` strategy at depth 10. The proof is made at the module's default parameters. Two
+settings are needed for the mutants below.
+
+* An out-of-range select is read as undefined bits (``-Wno-range-oob``) instead of failing the
+  read. Where the assignment cuts those bits off again, the proof still holds, and where it does
+  not, the proof fails.
+* A net that has another width in the mutant is left out of the name match (``gold-nomatch``),
+  because its bits no longer line up. The run finds these nets from a first eqy pass that only
+  reads both sides.
 
 Drawing the lines
 -----------------
 
-The lines were drawn once, from the RTL of the integrated main branch at the merge of the CI
-work (the last RTL change is the merge of the formal proofs), with this command:
+The lines were drawn once, on the RTL of the main branch after the scheduler redesign (the last
+RTL change is the merge of refresh pacing and reset recovery), with the seed 7331 and this command:
 
 .. code-block:: sh
 
    bash mutants/lines.sh | shuf --random-source=<(yes 7331)
 
 ``mutants/lines.sh`` lists every line of ``rtl/*.sv`` and ``rtl/prim/*.sv`` that can carry a
-one-line fault. That is every assignment, condition, case item, for header, return and port
-connection with an expression. It leaves out comments, declarations, ports, typedef bodies,
-``localparam`` and ``parameter`` lines and connections of a bare signal name. The checkers in
-``rtl/chk`` are never drawn.
-
-That RTL predates the scheduler redesign for area, which was merged afterwards. Rows 5, 14 and 21
-name lines of the earlier ``hbc_refresh.sv``, ``hbc_pc_sched_timing.sv`` and ``hbc_pc_sched.sv``,
-and their results were obtained on that RTL. The current files no longer hold those lines, so the
-table needs a new draw on the current RTL, with the same command and rules, before ``make mutants``
-can pass. Until then ``make mutants`` is not part of CI.
+one-line fault, 2,480 lines on that RTL. That is every assignment, condition, case item, for
+header, return and port connection with an expression. It leaves out comments, declarations,
+ports, typedef bodies, ``localparam`` and ``parameter`` lines and connections of a bare signal
+name. The checkers in ``rtl/chk`` are never drawn. The script was not changed for the redraw,
+because its globs already take in the new ``hbc_sched_derive.sv`` and ``prim/hbc_gated_reg.sv``.
 
 The shuffled stream was walked from the top with these rules, which were fixed before the draw:
 
@@ -87,19 +98,26 @@ The shuffled stream was walked from the top with these rules, which were fixed b
   condition: a compare swapped (``==`` and ``!=``, ``<`` and ``<=``, ``>`` and ``>=``), ``&&`` and
   ``||`` swapped, ``&`` and ``|`` swapped or ``^`` made ``|``, ``+`` and ``-`` swapped, a ``!`` or
   ``~`` removed, the arms of a ``?:`` swapped, a constant changed (``0`` and ``1``, ``'0`` and
-  ``'1``, any other number plus one), an index or select moved by one. A line with none of these
-  has its condition negated or its right-hand side replaced by ``'0``.
+  ``'1``, any other number plus one), an index or select moved up by one. A line with none of
+  these has its condition negated or its right-hand side replaced by ``'0``.
 * A mutant that does not build is not a valid draw. It is dropped and the next line of the same
   class in the stream is taken.
-* The bench follows the file. ``dv/sched`` takes the PC scheduler, its refresh slice and the age
-  matrix, ``dv/mig`` the migration engine, the address map and the RAM wrapper, ``dv/regs`` the
-  register block, and ``dv/thermal`` the temperature path of the rebalancer, the refresh tick and
-  the synchronizer. Every other line runs one test of ``dv/top`` in the small build. A unit bench
-  is also built small unless the line only exists in the large build.
-* The test is picked from the bench's own list before the run, as the shortest one that drives the
-  line. A mutant that survives it is run against the rest of that bench's list, and the first test
-  that kills it is named. A mutant that survives them all gets a new test, an eqy proof or a
-  waiver.
+* The bench follows the file. ``dv/sched`` takes the PC scheduler, its timing and refresh slices
+  and the age matrix, ``dv/mig`` the migration engine, the address map (map bench) and the RAM
+  wrapper, ``dv/regs`` the register block and its decode, error and counter parts, and
+  ``dv/thermal`` the temperature path of the rebalancer, the refresh tick and the synchronizer. A
+  line of a function in ``hbc_pkg`` runs in the bench of a unit that calls the function. Every
+  other line runs one test of ``dv/top`` in the small build. A unit bench is also built small
+  unless the line only exists in the large build.
+* The tests of the bench are tried from the shortest run time up, and the first one that kills
+  the mutant is named. The register bench, the migration bench and the map bench run their whole
+  list in one process, so there the first failing case of the list is named. A mutant that
+  survives every test of its bench gets a new test, an eqy proof or a waiver.
+
+The 30 rows are the first 69 lines of the stream. Control was full at line 17, and the 39 lines
+after it that were passed over are all control. Three of them were judgement calls: a case item
+of the register address decode (it selects the register a write goes to), the issue slot of the
+migration window (a pointer) and the read tracker's last-beat flag.
 
 Results
 -------
@@ -109,39 +127,96 @@ Results
    :delim: tab
    :header-rows: 1
 
+Of the 30 rows, 25 are killed, 4 are proved equivalent and 1 is waived. Four of the kills need
+tests that were added for this draw.
+
+.. list-table::
+   :header-rows: 1
+
+   * - new test
+     - bench
+     - rows
+     - what it checks
+   * - sched_max_spacing
+     - ``dv/sched``
+     - 4, 8, 12
+     - every spacing register at the largest value the scheduler uses, with mixed traffic against
+       the HBM model and the bench's progress and age bounds
+   * - map_large_region
+     - map bench
+     - 19
+     - regions of 2^12 to 2^20 lines, each request at the location the bench computes from the
+       location formulas
+   * - region_stacks
+     - ``dv/regs``
+     - none
+     - REGION_BASE, REGION_STACK_BASE and REGION_SHARE written with distinct values for every region
+       and stack, then read back and checked at the outputs
+
 Notes on the draw
 -----------------
 
 * All 30 drawn mutants built, so no line was replaced.
-* Row 24 changes ``>`` to ``>=`` where both arms give 0 at equality, and eqy proves it equal to
-  the original.
-* Rows 23 and 29 widen a part-select past the width of the field it is assigned to, so the extra
-  bits are cut off again. They are claimed equivalent, but the eqy proof of ``hbc_regs`` did not
-  finish within 300 s in our run, so they are not proved yet.
-* Row 7 also widens a part-select, but past the end of its source. Verilator accepts that with a
-  warning and slang rejects it, so eqy cannot read the mutant. Row 20 changes the stack select of
-  the address map, and eqy found it not equal at module level. Both survive their bench.
-* Row 4 changes ``hbc_region_line`` in ``hbc_pkg``, which only the migration engine calls. It
-  survived every test of the small top-level list, because none of them moves a bucket, so it was
-  run in ``dv/mig``, the bench of the one unit that calls it. This departs from the bench rule.
-* Rows 1, 12, 13, 16 and 22 survived the test first picked and are named with the first test of
-  the same bench list that kills them.
-* Row 14 is waived. It makes the scheduler wait one cycle more than tWTR_L before a read after a
-  write. That breaks no HBM rule and only costs a cycle per turnaround, and no scheduler test
-  measures the closest write-to-read spacing.
-* Row 19 is waived. It stops the round-robin pointer of the error-response arbiter in the ingress,
-  which then serves the error channels in a fixed order. Every response still returns with the
-  right code, and no bench checks the order of error responses between channels.
-* Rows 17 and 28 survive every test of their bench and are not resolved either. Row 17 stops the address
-  map from choosing the staging table, and the map bench never looks up a line through it. Row 28
-  makes a read of REGION_STACK return the next region's base, and the register bench does not
-  catch it. Both need a new test. Until rows 7, 17, 20, 23, 28 and 29 are resolved,
-  ``make mutants`` fails.
+* Rows 4, 8 and 12 change ``>=`` to ``>`` in the shared column and turnaround rules, which makes the
+  scheduler wait one cycle more. Row 4 passed every earlier scheduler test, and rows 8 and 12 failed
+  only sched_register_sensitivity, where the shifted command timing hides that test's tRFCab probe.
+  That failure does not point at the fault, so we did not count it. The command ages saturate at
+  63, so with a spacing of 63 the mutated rule never clears and the PC stops, which
+  sched_max_spacing catches through the bench's age bound. Row 4 cannot be seen at the reset
+  values at all. Whenever tCCD_S (2) is met after the last column command, the one before it is at
+  least 4 cycles old, which is more than tCCD_L (3).
+* Row 6 is waived. Its loop reads timer 2 of a two-entry vector. Verilator cuts the index to the
+  vector's one-bit index width and reads timer 0, so the extra term repeats the first one and no
+  simulation here can differ. The standard reads X there, so eqy finds the bank-ready outputs not
+  equal, and no proof is possible either.
+* Row 10 writes group 4 of four groups in an extra loop pass. The write is dropped, and eqy proves
+  the module equal.
+* Row 16 widens a part-select two bits past the end of ``region_offset``. The 21-bit offset field
+  cuts those bits off again, and eqy proves it with ``-Wno-range-oob``.
+* Row 18 changes ``unused_last_offset``, which only keeps lint quiet and has no load. It was drawn
+  like any other line and kept as drawn.
+* Row 19 ORs instead of XORs in the bucket offset fold. The map bench used regions of 1,024 lines,
+  whose offsets have 4 bits, and no two of them fold onto one bucket bit, so the two are the same
+  there. map_large_region uses offsets of up to 14 bits.
+* Row 27 widens the temperature synchronizer by one bit per stack. The extra bit is 0 at the input
+  and unused at the output, and eqy proves it with the resized nets left out of the name match.
+* Row 30 takes the temperature code of the next stack. In the small build the index is out of
+  range, and Verilator reads stack 0, which is the right one, so the row runs in the large build,
+  where tick_periods survives and temp_skew kills it.
+* Row 24 passes the five top-level tests that are shorter than protocol_errors.
+* The random source of the command is the byte stream of ``yes 7331``, which repeats every five
+  bytes, so the shuffle is far from uniform. Lines of one file come in runs, and 7 of the 15
+  control rows fall in ``hbc_pc_sched_timing.sv`` and 5 of the 15 other rows in the hash functions
+  of ``hbc_pkg.sv``. No row falls in ``hbc_pc_sched.sv``, ``hbc_refresh.sv``,
+  ``hbc_sched_derive.sv``, the stack router, the drain or the primitives, so most of the
+  redesigned scheduler is not sampled. We kept the recorded command.
+
+region_stacks was added for a gap that the draw before the scheduler redesign found. A read of
+REGION_STACK that returned the next region's base passed every register test. Planted by hand, that
+fault now fails region_stacks. That draw also showed that the map bench never chooses the staging
+table on the engine's request (``use_staging``). The bench builds the host map pipeline only
+(``MIGRATION`` 0), so the engine's choice line is not compiled there at all, and that gap is open.
 
 Cost
 ----
 
-We measured ``make mutants`` with ``JOBS=3`` on a shared 8-core machine that carried other builds
-at the time (load about 12), with an empty cache. It took 833 s of wall time and 1,458 s of CPU
-time (1,299 s user, 159 s system). The top-level mutants cost the most, 70 to 310 s each at one
-compile job, and a unit-bench mutant costs 7 to 40 s.
+We measured ``make mutants`` from an empty ccache on a shared 8-core machine that carried a layout
+run and other builds at the time (load 9 to 14), so the figures are on the long side.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - wall time
+     - CPU time
+   * - ``JOBS=3``
+     - 342 s
+     - 663 s
+   * - ``JOBS=2`` on two cores (``taskset -c 0,1 make mutants JOBS=2``)
+     - 472 s
+     - 631 s
+
+The unmutated top-level build takes about 90 s on two cores and fills the cache. After it a
+top-level mutant costs 30 to 41 s at one compile job, a unit-bench mutant 4 to 17 s and a proof 11
+to 82 s. Without ccache a top-level mutant took 170 to 200 s, so the run relies on the ccache that
+CI installs.

@@ -18,10 +18,39 @@ make_jobs=${MUTANT_MAKE_JOBS:-1}
 checkers=$(sed "s|^|$root/|" "$root/rtl/hbc_chk.f" | grep '\.sv$' | tr '\n' ' ')
 
 # TABLE
-# Columns: id, class, file:line, old line, new line, test, result. Leading blanks are not part of
-# the old and new text, and the copy keeps the indentation of the original line.
+# Columns: id, class, file:line, old line, new line, test, result and note. Leading blanks are not
+# part of the old and new text, and the copy keeps the indentation of the original line.
 row_of() {
   awk -F'\t' -v id="$1" 'NR > 1 && $1 == id' "$table"
+}
+
+# Prints one line for every fault of the table itself.
+check_table() {
+  awk -F'\t' -v root="$root" -v full="$1" '
+    NR == 1 { next }
+    NF != 8 { print "row " NR - 1 " has " NF " columns, not 8"; next }
+    {
+      rows++
+      if (seen[$1]++) print "row id " $1 " is used twice"
+      if ($2 != "control" && $2 != "other") print "row " $1 " has class " $2
+      count[$2]++
+      file = $3
+      sub(/:[0-9]+$/, "", file)
+      if (file == $3 || system("test -f \"" root "/" file "\"") != 0) print "row " $1 " names no RTL line: " $3
+      if ($7 != "killed" && $7 != "equivalent" && $7 != "waived") print "row " $1 " has result " $7
+      if ($7 == "waived") {
+        waived++
+        if ($8 == "") print "row " $1 " is waived without a reason"
+      }
+      if ($7 == "equivalent" && $8 == "") print "row " $1 " is equivalent without a reason"
+    }
+    END {
+      if (waived > max_waived) print waived " rows waived, at most " max_waived " allowed"
+      if (full && rows != 30) print rows " rows, not 30"
+      if (full && (count["control"] != 15 || count["other"] != 15))
+        print count["control"] + 0 " control and " count["other"] + 0 " other rows, not 15 and 15"
+    }
+  ' max_waived="$max_waived" "$table"
 }
 
 # COPY OF THE RTL
@@ -123,7 +152,7 @@ judge() {
   elif grep -qE 'Assertion failed|%Error: [^ ]*\.sv:[0-9]+' "$log" && [[ "$line" != PASS* ]]; then
     printf 'killed\tassertion\t%s\n' "$(grep -m 1 -E 'Assertion failed|%Error: [^ ]*\.sv:[0-9]+' "$log" | cut -c1-160)"
   elif [[ "$line" == FAIL* ]]; then
-    if grep -qiE 'watchdog|no progress|PREADY low' <<<"$line"; then
+    if grep -qiE 'watchdog|no progress|no command for|as the oldest, bound|PREADY low' <<<"$line"; then
       printf 'killed\twatchdog\t%s\n' "$(cut -c1-160 <<<"$line")"
     else
       printf 'killed\tmismatch\t%s\n' "$(cut -c1-160 <<<"$line")"
@@ -137,25 +166,48 @@ judge() {
 
 # EQUIVALENCE
 # The mutated module is checked against the original with eqy, from the small build's file list.
-run_eqy() {
-  local dir=$1 location=$2
-  local file=${location%%:*} module sources
-  module=$(basename "$file" .sv)
-  sources=$(grep '\.sv$' "$root/rtl/hbc_small.f")
-  mkdir -p "$dir/eqy"
-  cat >"$dir/eqy/check.eqy" <<EOF
+# An out-of-range select reads undefined bits rather than failing the read, so that a mutant whose
+# extra bits are cut off again by the assignment can be proved.
+write_eqy() {
+  local dir=$1 module=$2 sources=$3 resized=$4 name
+  cat <<EOF
 [gold]
-read_slang --top $module $(for f in $sources; do echo -n "$root/$f "; done)
+read_slang -Wno-range-oob --top $module $(for f in $sources; do echo -n "$root/$f "; done)
 prep -top $module
 
 [gate]
-read_slang --top $module $(for f in $sources; do echo -n "$dir/$f "; done)
+read_slang -Wno-range-oob --top $module $(for f in $sources; do echo -n "$dir/$f "; done)
 prep -top $module
 
+EOF
+  if [ -n "$resized" ]; then
+    echo "[match $module]"
+    for name in $resized; do echo "gold-nomatch $name"; done
+    echo
+  fi
+  cat <<EOF
 [strategy sat]
 use sat
 depth 10
 EOF
+}
+
+# A net that has another width in the mutant (inside an instance whose parameter the mutant
+# changes, for example) is left out of the name match, because its bits no longer line up.
+run_eqy() {
+  local dir=$1 location=$2
+  local file=${location%%:*} module sources resized
+  module=$(basename "$file" .sv)
+  sources=$(grep '\.sv$' "$root/rtl/hbc_small.f")
+  mkdir -p "$dir/eqy"
+  write_eqy "$dir" "$module" "$sources" "" >"$dir/eqy/check.eqy"
+  (cd "$dir/eqy" && timeout "$build_limit" eqy -f -m check.eqy >setup.log 2>&1) || return 1
+  resized=$(awk '$3 ~ /^w=/ {
+      key = $1 " " $2
+      if (FILENAME ~ /gold/) gold[key] = $3
+      else if (key in gold && gold[key] != $3) print $2
+    }' "$dir/eqy/check/gold.ids" "$dir/eqy/check/gate_recoded.ids" | sort -u)
+  write_eqy "$dir" "$module" "$sources" "$resized" >"$dir/eqy/check.eqy"
   (cd "$dir/eqy" && timeout "$build_limit" eqy -f check.eqy >eqy.log 2>&1)
 }
 
@@ -165,7 +217,7 @@ EOF
 job() {
   local id=$1 dir=$out/$1
   local result=$dir/result
-  local bench build location old new test recorded name seed rc
+  local bench build location old new test recorded note name seed rc
   mkdir -p "$dir"
   : >"$dir/job.log"
 
@@ -175,7 +227,7 @@ job() {
     bench=${bench%-*}
     make_copy "$dir" >>"$dir/job.log" 2>&1
   else
-    IFS=$'\t' read -r _ _ location old new test recorded <<<"$(row_of "$id")"
+    IFS=$'\t' read -r _ _ location old new test recorded note <<<"$(row_of "$id")"
     read -r bench name seed <<<"$test"
     build=${bench#*/}
     bench=${bench%/*}
@@ -205,7 +257,8 @@ job() {
       run_bench "$dir" "$bench" "$build" "$name" "$seed" >"$log" 2>&1
       rc=$?
       printf '%s\t%s\t%s\n' "$name" "${seed:--}" "$(judge "$log" "$rc" "$(case_pattern "$bench" "$build" "$name")")" >>"$result"
-    done < <(awk -F'\t' 'NR > 1 {print $6}' "$table" | awk -v b="$bench/$build" '$1 == b {print $2 "\t" $3}' | sort -u)
+    done < <(awk -F'\t' 'NR > 1 && $7 != "equivalent" {print $6}' "$table" |
+      awk -v b="$bench/$build" '$1 == b {print $2 "\t" $3}' | sort -u)
     return
   fi
 
@@ -224,17 +277,27 @@ fi
 # RUN ALL
 # The unmutated top-level builds go first and alone, with every job slot given to make, to fill the
 # cache that the top-level mutants then hit.
-[ -f "$table" ] || { echo "FAIL mutants: no table at $table"; exit 1; }
+if [ ! -f "$table" ]; then
+  echo "FAIL mutants: no table at $table"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 mkdir -p "$out"
 ids=$(awk -F'\t' 'NR > 1 && $1 != "" {print $1}' "$table")
 [ -n "${MUTANTS:-}" ] && ids=$MUTANTS
-bases=$(for id in $ids; do row_of "$id"; done | awk -F'\t' '{split($6, t, " "); split(t[1], b, "/"); print "base-" b[1] "-" b[2]}' | sort -u)
+table_faults=$(check_table "$([ -z "${MUTANTS:-}" ] && echo 1)")
+
+# An equivalent row is proved and never simulated, so it needs no unmutated bench. The top-level
+# mutants and the proofs take longest and start first.
+bases=$(for id in $ids; do row_of "$id"; done |
+  awk -F'\t' '$7 != "equivalent" {split($6, t, " "); split(t[1], b, "/"); print "base-" b[1] "-" b[2]}' | sort -u)
 top_bases=$(printf '%s\n' $bases | grep '^base-top' || true)
 rest=$( (for id in $bases $ids; do
   grep -qxF -- "$id" <<<"$top_bases" && continue
-  case "$id $(row_of "$id" | cut -f6)" in
-    *" top"*) echo "0 $id" ;;
-    *) echo "1 $id" ;;
+  case "$(row_of "$id" | cut -f6,7)" in
+    top*killed | top*waived) echo "0 $id" ;;
+    *equivalent) echo "1 $id" ;;
+    *) echo "2 $id" ;;
   esac
 done) | sort -s -k1,1n | cut -d' ' -f2)
 
@@ -248,7 +311,15 @@ printf '%s\n' $rest | xargs -P "$jobs" -I{} bash "$root/mutants/run.sh" --job {}
 # REPORT
 passed=0
 failed=0
+killed=0
+proved=0
 waived=0
+
+while read -r fault; do
+  [ -z "$fault" ] && continue
+  echo "FAIL mutants table: $fault"
+  failed=$((failed + 1))
+done <<<"$table_faults"
 
 for base in $bases; do
   while IFS=$'\t' read -r name seed verdict how detail; do
@@ -267,14 +338,19 @@ for base in $bases; do
 done
 
 for id in $ids; do
-  IFS=$'\t' read -r _ class location _ _ test recorded <<<"$(row_of "$id")"
+  IFS=$'\t' read -r _ class location _ _ test recorded _ <<<"$(row_of "$id")"
   IFS=$'\t' read -r verdict how detail <"$out/$id/result" 2>/dev/null || verdict=error how="no result" detail=""
   summary="$id $class $location [$test] $verdict ($how, $(cat "$out/$id/seconds" 2>/dev/null) s): $detail"
   case "$recorded:$verdict" in
-    killed*:killed | equivalent*:equivalent)
+    killed:killed)
       echo "PASS $summary"
+      killed=$((killed + 1))
       passed=$((passed + 1)) ;;
-    waived*:survived)
+    equivalent:equivalent)
+      echo "PASS $summary"
+      proved=$((proved + 1))
+      passed=$((passed + 1)) ;;
+    waived:survived)
       echo "PASS $summary, waived in the table"
       waived=$((waived + 1))
       passed=$((passed + 1)) ;;
@@ -284,11 +360,6 @@ for id in $ids; do
   esac
 done
 
-if [ "$waived" -gt "$max_waived" ]; then
-  echo "FAIL mutants: $waived waived, at most $max_waived allowed"
-  failed=$((failed + 1))
-fi
-
-echo "mutants: $((SECONDS - start)) s wall with $jobs jobs"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $((SECONDS - start)) s wall with $jobs jobs"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
