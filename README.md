@@ -57,8 +57,8 @@ the layout flow in `doc/layout.rst`.
 ## How to run
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs what it needs and runs
-`make lint elab test coverage`. `make formal` and `make mutants` are not in CI while they fail
-(see Known issues).
+`make lint elab test coverage mutants`. `make formal` is not in CI while it fails (see Known
+issues).
 
 | target | what it does |
 |---|---|
@@ -94,7 +94,7 @@ counted.
 | line and branch coverage of `rtl/` | 90% or more | 531 of 535 line points (99.3%), 724 of 730 branch points (99.2%) | `make coverage` |
 | cover points hit | every one | 54 of 54 | `make coverage` |
 | formal tasks | every one proved | 6 of 9 pass (isolation bounded at 16, read tracker at 12 and 13, migration at 10, covers reached); the 3 scheduler tasks fail to elaborate on the redesigned scheduler (listed) | `make formal` |
-| mutants killed, equivalent or waived (at most 2) | 30 of 30 | 24 of 30 on the RTL before the scheduler redesign, 6 open (listed) | `make mutants` |
+| mutants killed, equivalent or waived (at most 2) | 30 of 30 | 30 of 30 on the current RTL: 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | after global route: 49,108 cells and 9 macros, setup +582 ps, hold +26 ps; detailed routing not finished (listed) | `make pnr UNIT=ingress_rd` |
 | small build from X in Icarus, control outputs known after reset | every one | met (536,126 cells) | `make gate` |
@@ -122,7 +122,10 @@ that was running other builds and a layout at the same time.
 | The migration property `write_after_copy_to_new` fires in the large build's migration_live (seed 111, cycle 18075), listed in `dv/known_failures.txt`. | Every read of that test returns the expected data, and the property passes in the small build and in `make formal`. Whether the property or the design is wrong has not been analyzed, so a lost write during a migration in the large build is not ruled out. One possible cause, not checked, is that the checker keeps the first copied line's new location across later table changes. |
 | The formal scheduler tasks fail (listed in `dv/known_failures.txt`). | Their harness and property checker still read the raw timing registers, which the redesigned scheduler no longer takes, so the checker is also left out of `rtl/hbc_chk.f`. |
 | Formal depth is short of some cases. | The migration proof (depth 10) ends before the first copy, which needs about 70 cycles. The scheduler depth of 12 reaches no reopen of a bank and no tWTR_L case. These run in simulation only. |
-| `make formal` fails, so it is not in CI, and `make mutants` fails and is not in CI either. | The lines were drawn before the scheduler redesign, so three rows name lines the current RTL no longer holds. Rows 17 and 28 survive and need new tests (a staging lookup in the map bench, a REGION_STACK read-back per region), and rows 7, 20, 23 and 29 have no finished eqy proof. |
+| `make formal` fails, so it is not in CI. | The scheduler tasks fail to elaborate (above). |
+| Mutant row 6 is waived. | It reads past the end of a two-entry vector. Verilator reads entry 0 there, so no simulation can differ, and the standard reads X, so eqy cannot prove it equal. |
+| The mutant draw samples the redesigned scheduler poorly. | The recorded random source (`yes 7331`) repeats every five bytes, so the shuffle is far from uniform. Seven rows fall in `hbc_pc_sched_timing.sv` and none in `hbc_pc_sched.sv`, `hbc_refresh.sv` or `hbc_sched_derive.sv`. |
+| The address map bench never chooses the staging table on the migration engine's request. | It builds the host pipeline only (`MIGRATION` 0), so the engine's choice is tested at the top level alone. |
 | The ingress read path layout has not finished detailed routing, and no other unit besides the tick generator is laid out. | The layout ran in the background of the work and did not finish. The PC scheduler, the address map variants, the rebalancer, the migration engine and a data lane are still to be laid out, and CTS through the scheduler's clock gates and hold at BC are not checked. |
 | The netlist's top-level test has not run. | Verilating the 536,126-cell small build took 21 minutes and 7.6 GB, and its C++ compile did not finish. |
 | No top-level test reaches the address map's re-read of a waiting request at a table swap. | Only the address-map unit bench (mig_*_map_swap) catches its removal. |
