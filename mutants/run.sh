@@ -58,7 +58,7 @@ check_table() {
 # line of the file that does. Anything else means the table no longer fits the RTL.
 make_copy() {
   local dir=$1 location=${2:-} old=${3:-} new=${4:-}
-  rm -rf "$dir"
+  rm -rf "$dir/rtl" "$dir/dv" "$dir/sw"
   mkdir -p "$dir"
   cp -r "$root/rtl" "$dir/rtl"
   ln -s "$root/dv" "$dir/dv"
@@ -218,6 +218,7 @@ job() {
   local id=$1 dir=$out/$1
   local result=$dir/result
   local bench build location old new test recorded note name seed rc
+  rm -rf "$dir"
   mkdir -p "$dir"
   : >"$dir/job.log"
 
