@@ -212,11 +212,14 @@ run and other builds at the time (load 9 to 14), so the figures are on the long 
    * - ``JOBS=3``
      - 342 s
      - 663 s
-   * - ``JOBS=2`` on two cores (``taskset -c 0,1 make mutants JOBS=2``)
+   * - ``JOBS=2`` on two cores (``taskset -c 0,1 make mutants JOBS=2``), first run
      - 472 s
      - 631 s
+   * - the same, second run
+     - 669 s
+     - 791 s
 
-The unmutated top-level build takes about 90 s on two cores and fills the cache. After it a
-top-level mutant costs 30 to 41 s at one compile job, a unit-bench mutant 4 to 17 s and a proof 11
-to 82 s. Without ccache a top-level mutant took 170 to 200 s, so the run relies on the ccache that
+The two cores were shared with other work, which explains the spread of the two runs. The
+unmutated top-level build takes about 90 s on two cores and fills the cache. After it a top-level
+mutant costs 30 to 41 s at one compile job, a unit-bench mutant 4 to 33 s and a proof 11 to 115 s. Without ccache a top-level mutant took 170 to 200 s, so the run relies on the ccache that
 CI installs.
