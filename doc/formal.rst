@@ -183,8 +183,15 @@ tag, the admissions still to come before the last watched write is in its PC que
 
 A region's table and geometry change only while the region is disabled, so the checker drops the
 copy state, with the new location it had kept, at every change of the region configuration. In
-the benches the watch then moves to the next line that the engine copies. In the harness the
-region configuration never changes.
+the benches the first instance then moves its watch to the next line that the engine copies. In
+the harness the region configuration never changes. When a line is copied again after a finished
+copy, the new copy read must read where the last copy wrote.
+
+The bind places a second instance that watches device line 0 from reset on. In the migration
+benches that is line 0 of bucket 0 of region 0, which the engine copies first whenever bucket 0
+moves, so the host writes before its copy read are checked as well. The line is a constant of the
+bind, because a line that changed under traffic would leave the checker with the locations of
+another line.
 
 The isolation checker sees a line leave the ingress when a request register that was empty or
 handed over in the previous cycle is valid. The line was then placed at the last edge, so it is
@@ -364,16 +371,16 @@ Not covered
   step 77 before it was stopped. Within depth 10 the task checks only the host map with a
   migration that has not started (``write_leaves_once``, ``writes_in_map_fit`` and
   ``write_before_copy_to_old``). In the
-  Verilator benches ``rtl/chk/hbc_migrate_prop_bind.sv`` binds the checker to the first port's
-  write map, and it watches the first line that the engine copies after reset or after the last
-  change of the region configuration. That line sees few host writes. Over the large-build
-  migration tests and the extra seeds above, ``write_after_copy_seen`` was hit 121 times, 97 of them
-  in top_mig_pointer_sweep, and in most tests between none and seven times. Because the watch
-  starts at the copy read, ``write_before_copy_to_old`` and the location part of
-  ``copy_after_writes`` never apply in the benches, and ``copy_read_seen`` is never hit there. A
-  planted fault that sends host writes to a finished bucket to its old slot until the swap was
-  caught in migration_live and top_mig_eight_buckets by the read checks and the map checker, but
-  not by this checker, because the watched line took no write in that window.
+  Verilator benches ``rtl/chk/hbc_migrate_prop_bind.sv`` binds the checker twice to the first
+  port's write map. One instance watches the first line that the engine copies after reset or
+  after the last change of the region configuration, from its copy read on, and sees few host
+  writes in most tests. The other watches device line 0 from reset on, and
+  top_mig_first_line_hammer keeps that line busy across three migrations that move bucket 0. Only
+  one line is watched in each instance, so a fault that misplaces writes to other lines is caught
+  by the read checks and the map checker alone. A planted fault that sends host writes to a
+  finished bucket to its old slot until the swap was caught in migration_live and
+  top_mig_eight_buckets that way, but not by this checker, because the watched line took no write
+  in that window.
 * Depth 12 of the scheduler reaches no ACT after a PRE to the same bank and no RD after a WR to
   the same bank group. tRP and tRC before a reopen, WL + 2 + tWTR_L, and the refresh allowance (two
   ticks are 24 cycles apart) are therefore checked only in simulation. The same holds for

@@ -145,6 +145,9 @@ test adds to these checks.
    * - read and write to the line being migrated in one cycle, hold and swap timing
      - same_cycle_rw, pointer_sweep, swap_tail, swap_stream
      - the model, handshake cycles against the polled pointer
+   * - host writes to the first copied line before, during and after its copy
+     - first_line_hammer
+     - the model, and the migration properties on device line 0 from reset
    * - table swap with the region full, reset during migration
      - swap_region_full, reset_during
      - refused codes, the moves through the one free slot, reset values
@@ -224,7 +227,7 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in the ``*_cov.sv`` checkers of ``rtl/chk``,
-bound like the assertion checkers. ``make coverage`` prints each with its hit count, summed over
+bound like the assertion checkers, and the reachability points of the migration property checker. ``make coverage`` prints each with its hit count, summed over
 instances and benches. Points marked internal read signals inside the unit, and will move with
 the unit when its internals change.
 
@@ -335,6 +338,16 @@ the unit when its internals change.
      - hbc_migrate_cov
      - a migration start refused by the table check
      - ports
+   * - ``write_before_copy_seen``, ``copy_read_seen``
+     - hbc_migrate_prop_chk
+     - a host write to the watched line leaves the map after an earlier one and before the copy
+       read, and a copy read leaves while the location of the line is known
+     - ports of the map and the engine
+   * - ``write_during_copy_seen``, ``write_after_copy_seen``
+     - hbc_migrate_prop_chk
+     - the copy write is admitted while a host write to the line waits in the map, and a host write
+       leaves the map after the copy
+     - ports of the map and the engine
 
 Results
 -------

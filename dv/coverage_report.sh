@@ -89,7 +89,10 @@ echo "points excluded by $waivers: $excluded"
 grep -a -e $'\x01t\x02user\x01' "$out/merged.dat" \
   | perl -ne "print \"\$1 \$2\n\" if /\x01o\x02(\w+)[\x01'].* (\d+)\s*\$/" \
   | awk '{ hits[$1] += $2 } END { for (name in hits) print name, hits[name] }' | sort >"$out/cover_points.txt"
-mapfile -t planned < <(grep -oE '``cov_[a-z0-9_]+``' "$plan" 2>/dev/null | grep -oE 'cov_[a-z0-9_]+' | sort -u)
+# The names are taken from the first column of the table under the Cover points heading.
+mapfile -t planned < <(awk '/^Cover points$/ { on = 1 } /^Results$/ { on = 0 }
+  on && /^   \* - / { first = 1 } on && /^     - / { first = 0 } on && first' "$plan" 2>/dev/null \
+  | grep -oE '``[a-z][a-z0-9_]*``' | tr -d '`' | sort -u)
 [ "${#planned[@]}" -gt 0 ] || fail "no cover point listed in $plan"
 points_failed=0
 printf '%-34s %10s\n' "cover point" "hits"

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdint>
+#include <deque>
 #include <set>
 #include <string>
 #include <vector>
@@ -282,10 +283,181 @@ void test_write_twice(TopBench& tb, std::vector<std::string>& notes) {
                   " writes while busy, migration took " + text(run.done_cycle - run.start_cycle) + " cycles");
 }
 
+// FIRST COPIED LINE UNDER A HAMMER OF HOST ACCESSES
+// The engine copies the lowest moving bucket first, from offset 0, so with bucket 0 moving the
+// first line copied is region line 0. Port 0 keeps line 0 busy from before each start, across its
+// copy and the swap, until after the migration ends. Many of its bursts also cover lines 1 to 7,
+// which sit at offset 0 of buckets 1 to 7, so lines of one tag are in different copy states.
+class FirstLineHammer {
+ public:
+  enum Phase { kBefore, kBusy, kAfter };
+
+  FirstLineHammer(TopBench& tb, RegionTraffic& others, uint64_t seed) : tb_(tb), others_(others), rng_(seed) {}
+
+  void cycle() {
+    AxiHostAgent& host = *tb_.hosts[0];
+    // address handshakes since the last cycle, oldest first
+    while (pending_.size() > host.queued_writes()) {
+      if (pending_.front()) written[phase_]++;
+      pending_.pop_front();
+    }
+    phase_ = tb_.tlm.regs.mig_busy ? kBusy : (started ? kAfter : kBefore);
+    if (!on || (gap > 0 && tb_.cycle % gap != 0)) return;
+    while (int(host.outstanding() + host.queued_reads() + host.queued_writes()) < max_outstanding &&
+           host.queued_reads() + host.queued_writes() < 3) {
+      const bool watched = rng_.chance(0.8);
+      AxiBurst b = watched ? first_line_burst() : others_.random_line_burst(others_line());
+      if (rng_.chance(0.3)) {
+        host.queue_read(b);
+      } else {
+        host.queue_write(b, host.random_beats(b, rng_.chance(0.5) ? 1.0 : 0.6));
+        pending_.push_back(watched);
+      }
+    }
+  }
+
+  void restart() {
+    started = false;
+    phase_ = kBefore;
+  }
+
+  bool on = false;
+  bool started = false;  // a migration was started in this round
+  int max_outstanding = 16;
+  uint64_t gap = 0;
+  uint64_t written[3] = {};  // write bursts to line 0 by the phase of their AW handshake
+  std::vector<uint64_t> lines;
+
+ private:
+  // Every burst writes or reads bytes of line 0.
+  AxiBurst first_line_burst() {
+    AxiBurst b = line_burst(0, uint32_t(rng_.below(4)));
+    const uint64_t pick = rng_.below(20);
+    if (pick < 6) return b;
+    if (pick < 8) {
+      b.size = int(rng_.range(0, 5));
+      const int bytes = 1 << b.size;
+      const int start = int(rng_.below(uint64_t(64 / bytes)));
+      b.addr = uint64_t(start * bytes);
+      b.len = int(rng_.below(uint64_t(64 / bytes - start)));
+      return b;
+    }
+    if (pick < 10) {
+      b.burst = AXI_WRAP;
+      b.size = int(rng_.range(0, 4));
+      const int lens[4] = {1, 3, 7, 15};
+      b.len = lens[rng_.below(4)];
+      while ((b.len + 1) << b.size > 64) b.len = b.len / 2;
+      if (b.len < 1) b.len = 1;
+      const int bytes = 1 << b.size;
+      b.addr = uint64_t(int(rng_.below(uint64_t(64 / bytes))) * bytes);
+      return b;
+    }
+    if (pick < 14) {
+      // lines 0 up to 7 in one INCR
+      b.len = int(rng_.range(1, 7));
+      return b;
+    }
+    if (pick < 18) {
+      // line 0 wrapped in after its neighbours
+      b.burst = AXI_WRAP;
+      b.len = rng_.chance(0.5) ? 3 : 7;
+      b.addr = line_addr(uint64_t(rng_.range(1, b.len)));
+      return b;
+    }
+    b.burst = AXI_FIXED;
+    b.len = int(rng_.range(1, 3));
+    return b;
+  }
+
+  uint64_t others_line() { return lines[rng_.below(lines.size())]; }
+
+  TopBench& tb_;
+  RegionTraffic& others_;
+  DvRandom rng_;
+  Phase phase_ = kBefore;
+  std::deque<bool> pending_;  // queued write bursts, true for those to line 0
+};
+
+void test_first_line_hammer(TopBench& tb, std::vector<std::string>& notes) {
+  tb.power_up();
+  MigSetup setup = mig_setup(tb, 12, false);
+  tb.program(setup.layout);
+  prefill_region(tb, setup, 1400);
+  TrafficMix mix;
+  mix.pages_per_granule = 4;
+
+  RegionTraffic others(tb, setup, dv_seed("first_line_others", tb.seed));
+  FirstLineHammer hammer(tb, others, dv_seed("first_line_hammer", tb.seed));
+  tb.on_cycle = [&hammer] { hammer.cycle(); };
+  const int rounds = 3;
+  const uint64_t gaps[rounds] = {0, 2, 0};
+  uint64_t total[3] = {};
+  std::string spans;
+  for (int round = 0; round < rounds && tb.ok(); round++) {
+    // bucket 0 and its neighbours 1 and 2 move in every round, with one more picked at random
+    std::vector<int> buckets = {0, 1, 2};
+    if (kNumStacks > 1) buckets.push_back(3);
+    int extra = 0;
+    while (extra < 4 || setup.dummy.count(extra)) extra = int(tb.rng.range(4, kTableEntries - 1));
+    buckets.push_back(extra);
+    load_staging(tb, 0, plan_move(tb, setup, buckets), true);
+    if (kNumPorts > 1) tb.start_random_traffic(setup.layout, mix, ((1 << kNumPorts) - 1) & ~1);
+    hammer.lines.clear();
+    for (int b : buckets) {
+      for (int o = 1; o < setup.bucket_lines(); o++) hammer.lines.push_back(region_line(b, uint64_t(o)));
+    }
+    const uint64_t before[3] = {hammer.written[0], hammer.written[1], hammer.written[2]};
+
+    hammer.restart();
+    hammer.gap = gaps[round];
+    hammer.on = true;
+    tb.run(uint64_t(tb.rng.range(300, 800)));
+    MigRun run;
+    start_migration(tb, run);
+    hammer.started = true;
+    wait_migration(tb, run, 300000, 8);
+    check_migration_done(tb, run, setup);
+    tb.run(uint64_t(tb.rng.range(300, 600)));
+    hammer.on = false;
+    tb.stop_traffic();
+    tb.drain();
+
+    uint64_t seen[3];
+    for (int p = 0; p < 3; p++) seen[p] = hammer.written[p] - before[p];
+    for (int p = 0; p < 3; p++) total[p] += seen[p];
+    const char* names[3] = {"before the start", "while busy", "after the end"};
+    for (int p = 0; p < 3; p++) {
+      if (seen[p] < 10) {
+        tb.fail("round " + text(uint64_t(round)) + ": only " + text(seen[p]) + " writes to line 0 " + names[p]);
+      }
+    }
+    spans += " " + text(run.done_cycle - run.start_cycle);
+
+    // line 0, its neighbours and the moving buckets against the model
+    const uint64_t bytes_before = tb.tlm.checked_bytes;
+    AxiHostAgent& host = *tb.hosts[0];
+    AxiBurst eight = line_burst(0, 3);
+    eight.len = 7;
+    host.queue_read(eight);
+    tb.drain();
+    read_back_buckets(tb, setup, buckets);
+    const uint64_t checked = tb.tlm.checked_bytes - bytes_before;
+    const uint64_t expected = 64 * (8 + buckets.size() * uint64_t(setup.bucket_lines()));
+    if (checked < expected) tb.fail("round read-back checked " + text(checked) + " bytes of " + text(expected));
+  }
+  tb.on_cycle = nullptr;
+  read_back_region(tb, setup);
+  tb.check_counters();
+  notes.push_back("writes to line 0 before, during and after the migrations: " + text(total[0]) + ", " + text(total[1]) +
+                  ", " + text(total[2]) + ", migrations of" + spans + " cycles");
+}
+
 const ExtraTestRegistration registrations[] = {
     ExtraTest{"status_walk", test_status_walk, 3, false},
     ExtraTest{"auto_no_slot", test_auto_no_slot, 1, false},
     ExtraTest{"write_twice", test_write_twice, 3, false},
+    ExtraTest{"first_line_hammer", test_first_line_hammer, 3, false},
 };
 
 }  // namespace

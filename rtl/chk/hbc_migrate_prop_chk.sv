@@ -311,8 +311,12 @@ module hbc_migrate_prop_chk
           copy_done_q <= 1'b1;
         end
       end
-      if (retire || (copy_done_q && copy_rd_start)) begin
+      // A later copy of the line reads where the last copy wrote it.
+      if (retire) begin
         before_seen_q <= 1'b0;
+      end else if (copy_done_q && copy_rd_start) begin
+        before_seen_q <= 1'b1;
+        before_loc_q  <= new_loc_q;
       end else if (watched_out && !copy_rd_q && !before_seen_q) begin
         before_seen_q <= 1'b1;
         before_loc_q  <= host_loc;
@@ -356,6 +360,10 @@ module hbc_migrate_prop_chk
 
 
   // REACHABILITY
+  write_before_copy_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) watched_out && !copy_rd_q && before_seen_q);
+  write_during_copy_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) copy_admit && !copy_done_q && (map_watch_q != '0));
   write_after_copy_seen :
   cover property (@(posedge clk) disable iff (!rst_n) watched_out && copy_done_q);
   copy_read_seen :

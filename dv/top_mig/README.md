@@ -48,6 +48,7 @@ run ends with `N passed, N failed`. Names carry the prefix `top_mig_` in the lar
 | status_walk | both | three buckets move at a MIG_RATE cap of 8/256 lines per cycle while MIG_STATUS and MIG_PTR are polled in turn | a second start refused, busy at once, buckets lowest first, the pointer rising from 0 to the bucket's end, the copy within the cap |
 | auto_no_slot | large | CTRL[1] set with stack 0 hot, region 0 with no free slot on stack 1 and region 1 with eight | region 1 reaches the table of two rebalancer steps, region 0 unchanged, INT_STATUS[3] and irq, CNT_MIG_LINES |
 | write_twice | both | every line of 8 moving buckets (4 in the small build) written twice across the migration, bytes 0 to 39 and then 24 to 63, the second after the first one's B | read-back of the whole region |
+| first_line_hammer | both | three migrations that each move bucket 0, its neighbours 1 and 2 (and 3 in the large build) and one more. Port 0 keeps line 0 busy from 300 to 800 cycles before each start until 300 to 600 cycles after its end, with full and partial writes, narrow, WRAP and FIXED bursts, INCR and WRAP bursts over lines 0 to 7 with IDs 0 to 3, and reads | at least 10 write handshakes to line 0 before, during and after each migration, every read against the model, read-back of lines 0 to 7 and the moving buckets after each round and of the region at the end, the migration properties on line 0 |
 
 ## Measurements
 
@@ -59,6 +60,11 @@ ports, between two runs of the same offered load on the same seed, one with the 
 A missed figure prints MISSED and does not fail the test.
 
 ## Limits
+
+- The migration properties watch one line per checker instance. One instance watches device line 0,
+  which is region line 0, from reset on, and the other the first line copied. Only
+  `first_line_hammer` aims traffic at line 0 across its copy. Writes held across the copy are
+  counted once per copy (`write_during_copy_seen`), not one by one.
 
 - The hold, the fence and the epoch are not visible at the ports, so the sweep aims at them only
   through timing. The pointer is polled over APB, which resolves it to about three cycles.
