@@ -310,6 +310,36 @@ The migration checker that follows writes by their order was run in the top-leve
 benches of both builds, and every test passed. In the large build migration_live also ran with
 seeds 1 to 4, and top_mig_eight_buckets with seeds 2 to 5.
 
+With the second instance on device line 0, top_mig_first_line_hammer passed with seeds 1 to 3 in
+both builds, and the migration lists and top-level lists of both builds passed once. The counts
+below are the hits of the cover points in the line 0 instance, per seed of
+top_mig_first_line_hammer. Writes before the copy are counted only up to the first copy of the
+line after a region change. In the large build no round disables the region, so the writes before
+the later copies are checked against the last copy's new location and count as after a copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - ``write_before_copy_seen``
+     - ``write_during_copy_seen``
+     - ``write_after_copy_seen``
+     - ``copy_read_seen``
+   * - large, seeds 1 to 3
+     - 53, 68, 56
+     - 3 of 3 copies in each
+     - 2128, 2135, 2130
+     - 3 in each
+   * - small, seeds 1 to 3
+     - 115, 91, 100
+     - 3 of 3 copies in each
+     - 1492, 1432, 1491
+     - 3 in each
+
+The fault that sends host writes to a finished bucket to its old slot until the swap, applied to a
+copy of the RTL, fired ``write_after_copy_to_new`` in both instances in the small build's
+top_mig_first_line_hammer (seed 1), besides the map checker and the read-back.
+
 The reworked ingress checker was compiled into the small top-level bench, and its 30 tests were run
 once with it. 29 passed. ``small.reset_keeps_dram`` failed on HBM bank-state rules across its
 resets (ACT and REFpb to open banks), and no assertion or assumption of any checker fired in it.
@@ -380,7 +410,7 @@ Not covered
   by the read checks and the map checker alone. A planted fault that sends host writes to a
   finished bucket to its old slot until the swap was caught in migration_live and
   top_mig_eight_buckets that way, but not by this checker, because the watched line took no write
-  in that window.
+  in that window. top_mig_first_line_hammer catches it with this checker as well.
 * Depth 12 of the scheduler reaches no ACT after a PRE to the same bank and no RD after a WR to
   the same bank group. tRP and tRC before a reopen, WL + 2 + tWTR_L, and the refresh allowance (two
   ticks are 24 cycles apart) are therefore checked only in simulation. The same holds for
