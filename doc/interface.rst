@@ -34,8 +34,8 @@ Builds
      - 8
      - 8 GB (32 device granules)
 
-Every PC has 16 banks in 4 bank groups (bank group = bank[3:2]), 32K rows and 16 lines of 64 bytes per
-row, so a PC holds 512 MB.
+Every PC has 16 banks in 4 bank groups (NUM_BANKS and BG_W of the build package, bank group =
+bank[3:2]), 32K rows and 16 lines of 64 bytes per row, so a PC holds 512 MB.
 
 Clock and reset
 ---------------

@@ -6,5 +6,7 @@ package hbc_cfg_pkg;
   localparam int unsigned PCS_PER_STACK = 8;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned DEV_GRAN_W = 2;
+  localparam int unsigned NUM_BANKS = 16;
+  localparam int unsigned BG_W = 2;
 
 endpackage

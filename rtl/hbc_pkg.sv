@@ -40,9 +40,9 @@ package hbc_pkg;
   localparam int unsigned QTAG_W   = DEST_W + TAG_W;
 
   // PSEUDO-CHANNEL GEOMETRY
-  localparam int unsigned NUM_BANKS    = 16;
-  localparam int unsigned BANK_W       = 4;
-  localparam int unsigned BG_W         = 2;   // bank group is bank[3:2]
+  localparam int unsigned NUM_BANKS    = hbc_cfg_pkg::NUM_BANKS;
+  localparam int unsigned BANK_W       = $clog2(NUM_BANKS);
+  localparam int unsigned BG_W         = hbc_cfg_pkg::BG_W;  // bank group is the top BG_W bank bits
   localparam int unsigned ROW_W        = 15;
   localparam int unsigned COL_W        = 4;   // 16 lines per 1 KB row
   localparam int unsigned STACK_LINE_W = PC_W + BANK_W + ROW_W + COL_W;

@@ -6,5 +6,7 @@ package hbc_cfg_pkg;
   localparam int unsigned PCS_PER_STACK = 32;
   localparam int unsigned QUEUE_DEPTH   = 16;
   localparam int unsigned DEV_GRAN_W    = 7;  // 128 device granules of 256 MB
+  localparam int unsigned NUM_BANKS     = 16;  // per PC
+  localparam int unsigned BG_W          = 2;   // 4 bank groups
 
 endpackage
