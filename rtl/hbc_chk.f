@@ -21,5 +21,7 @@ rtl/chk/hbc_stack_router_chk.sv
 rtl/chk/hbc_top_cov.sv
 rtl/chk/hbc_ingress_prop_chk.sv
 rtl/chk/hbc_ingress_rd_prop_chk.sv
+rtl/chk/hbc_pc_sched_prop_chk.sv
+rtl/chk/hbc_pc_sched_prop_bind.sv
 rtl/chk/hbc_migrate_prop_chk.sv
 rtl/chk/hbc_migrate_prop_bind.sv

@@ -4,9 +4,10 @@ module hbc_pc_sched_prop_chk
 (
     input logic             clk,
     input logic             rst_n,
-    input hbc_timing_t      cfg_timing,
+    input hbc_timing_t      cfg_timing,  // raw registers, not the derived spacings
     input hbc_sched_cfg_t   cfg_sched,
     input hbc_refresh_cfg_t cfg_refresh,
+    input logic             recovered,
     input logic             phy_ready,
     input logic             ref_tick,
     input logic             enq_valid,
@@ -19,7 +20,6 @@ module hbc_pc_sched_prop_chk
 );
 
   localparam int unsigned DEPTH = QUEUE_DEPTH;
-  localparam int unsigned NUM_GROUPS = 1 << BG_W;
   localparam int unsigned OWED_W = 6;
   localparam int unsigned WAIT_W = 12;
   localparam int unsigned GAP_W = 16;
@@ -97,9 +97,11 @@ module hbc_pc_sched_prop_chk
   logic                               rd_grant_q;
   logic                               wr_grant_q;
 
+  // The HBM keeps its banks across a block reset, so every bank counts as open with an unknown
+  // row until the recovery PREA. Spacings from before the reset are left to the recovery wait.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_q      <= '0;
+      open_q      <= '1;
       open_row_q  <= '0;
       act_q       <= '1;
       close_q     <= '1;
@@ -208,6 +210,25 @@ module hbc_pc_sched_prop_chk
     timing_ok = act_ok && pre_ok && refpb_ok && refab_ok && col_ok && quiet_ok && other_groups_ok;
   end
 
+  // RESET RECOVERY
+  logic recovering_q;  // no PREA yet since reset
+  logic recovered_q;
+  logic recovery_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recovering_q <= 1'b1;
+      recovered_q  <= 1'b0;
+    end else begin
+      if (prea) begin
+        recovering_q <= 1'b0;
+      end
+      recovered_q <= recovered;
+    end
+  end
+
+  assign recovery_ok = !recovering_q || !(row_cmd.valid || col_cmd.valid) || (prea && recovered_q);
+
   // REFRESH OWED PER BANK
   logic signed [NUM_BANKS-1:0][OWED_W-1:0] owed_q;
   logic                                    owed_ok;
@@ -272,7 +293,7 @@ module hbc_pc_sched_prop_chk
 
   assign sb_free  = ~sb_valid_q | col_match;
   assign sb_alloc = sb_free & ~(sb_free - 1'b1);
-  assign fair     = phy_ready && rd_grant && wr_grant;
+  assign fair     = phy_ready && rd_grant && wr_grant && !recovering_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -382,6 +403,8 @@ module hbc_pc_sched_prop_chk
   // PROPERTIES
   dram_timing :
   assert property (@(posedge clk) disable iff (!rst_n) timing_ok);
+  recovery_first :
+  assert property (@(posedge clk) disable iff (!rst_n) recovery_ok);
   command_after_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(row_cmd.valid || col_cmd.valid) || phy_ready_q);
@@ -398,19 +421,26 @@ module hbc_pc_sched_prop_chk
   oldest_progress :
   assert property (@(posedge clk) disable iff (!rst_n) !legal_q || progress_ok);
 
-
   // REACHABILITY
   logic [DEPTH-1:0] sb_chain_q;  // entered behind a same-line request
+  logic             tick_seen_q;
+  logic             refab_seen_q;  // REFab since the last tick
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sb_chain_q <= '0;
+      sb_chain_q   <= '0;
+      tick_seen_q  <= 1'b0;
+      refab_seen_q <= 1'b0;
     end else begin
       for (int i = 0; i < DEPTH; i++) begin
         if (enq_valid && sb_alloc[i]) begin
           sb_chain_q[i] <= (line_match != '0);
         end
       end
+      if (ref_tick) begin
+        tick_seen_q <= 1'b1;
+      end
+      refab_seen_q <= !ref_tick && (refab_seen_q || refab);
     end
   end
 
@@ -419,7 +449,15 @@ module hbc_pc_sched_prop_chk
   group_pair_seen :
   cover property (@(posedge clk) disable iff (!rst_n)
       col_cmd.valid && (group_col_q[col_group] != '1));
+  reopen_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) act && (act_q[row_bank] != '1));
+  read_after_write_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) rd && (group_wr_q[col_group] != '1));
+  forced_prea_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) prea && !recovering_q);
+  pullin_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) refpb && ($signed(owed_q[row_bank]) <= 0));
+  tick_after_refab_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) ref_tick && tick_seen_q && refab_seen_q);
 
 endmodule
-
-bind hbc_pc_sched hbc_pc_sched_prop_chk prop (.*);
