@@ -100,7 +100,7 @@ module hbc_pc_sched_chk
 
   // QUEUE AND CREDITS
   a_enq_has_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> (entry_valid_q != '1));
+  assert property (@(posedge clk) disable iff (!rst_n) !enq_valid || (entry_valid_q != '1));
 
   a_credit_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) held_q == CNT_W'($countones(
@@ -108,7 +108,7 @@ module hbc_pc_sched_chk
   )) + CNT_W'(credit));
 
   a_col_carries_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) col_cmd.valid |-> (col_cmd == issued_col_q));
+  assert property (@(posedge clk) disable iff (!rst_n) !col_cmd.valid || (col_cmd == issued_col_q));
 
   a_credit_follows_issue :
   assert property (@(posedge clk) disable iff (!rst_n) credit == col_cmd.valid);
@@ -116,43 +116,43 @@ module hbc_pc_sched_chk
   // COMMAND OUTPUTS
   a_hold_without_phy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !phy_ready_q |-> !row_cmd.valid && !col_cmd.valid);
+    phy_ready_q || (!row_cmd.valid && !col_cmd.valid));
 
   a_rd_has_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-    col_cmd.valid && !col_cmd.is_write |-> rd_grant_q);
+    !(col_cmd.valid && !col_cmd.is_write) || rd_grant_q);
 
   a_wr_has_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-    col_cmd.valid && col_cmd.is_write |-> wr_grant_q);
+    !(col_cmd.valid && col_cmd.is_write) || wr_grant_q);
 
   a_col_bank_open :
-  assert property (@(posedge clk) disable iff (!rst_n) col_cmd.valid |-> ref_open_q[col_cmd.bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) !col_cmd.valid || ref_open_q[col_cmd.bank]);
 
   a_act_bank_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_cmd.valid && (row_cmd.op == ROW_ACT) |-> !ref_open_q[row_cmd.bank]);
+    !(row_cmd.valid && (row_cmd.op == ROW_ACT)) || !ref_open_q[row_cmd.bank]);
 
   a_pre_bank_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_cmd.valid && (row_cmd.op == ROW_PRE) |-> ref_open_q[row_cmd.bank]);
+    !(row_cmd.valid && (row_cmd.op == ROW_PRE)) || ref_open_q[row_cmd.bank]);
 
   a_refpb_bank_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_cmd.valid && (row_cmd.op == ROW_REFPB) |-> !ref_open_q[row_cmd.bank]);
+    !(row_cmd.valid && (row_cmd.op == ROW_REFPB)) || !ref_open_q[row_cmd.bank]);
 
   a_refab_all_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_cmd.valid && (row_cmd.op == ROW_REFAB) |-> (ref_open_q == '0));
+    !(row_cmd.valid && (row_cmd.op == ROW_REFAB)) || (ref_open_q == '0));
 
   a_buses_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_cmd.valid && col_cmd.valid |->
-      (row_cmd.op != ROW_PREA) && (row_cmd.op != ROW_REFAB) && (row_cmd.bank != col_cmd.bank));
+    !(row_cmd.valid && col_cmd.valid)
+      || ((row_cmd.op != ROW_PREA) && (row_cmd.op != ROW_REFAB) && (row_cmd.bank != col_cmd.bank)));
 
   a_row_op_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_cmd.valid |-> (row_cmd.op != ROW_NOP) && (row_cmd.op <= ROW_REFAB));
+    !row_cmd.valid || ((row_cmd.op != ROW_NOP) && (row_cmd.op <= ROW_REFAB)));
 
   a_refpb_event :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -163,18 +163,28 @@ module hbc_pc_sched_chk
     evt_refab == (row_cmd.valid && (row_cmd.op == ROW_REFAB)));
 
   // Forced refresh holds every scheduler command and lets PREA through.
+  logic ref_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_block_q <= 1'b0;
+    end else begin
+      ref_block_q <= ref_block;
+    end
+  end
+
   a_force_blocks_col :
-  assert property (@(posedge clk) disable iff (!rst_n) ref_block |=> !col_cmd.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) !ref_block_q || !col_cmd.valid);
 
   a_force_row_ops :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ref_block |=> !row_cmd.valid || (row_cmd.op == ROW_PREA) || (row_cmd.op == ROW_REFAB));
+    !ref_block_q || !row_cmd.valid || (row_cmd.op == ROW_PREA) || (row_cmd.op == ROW_REFAB));
 
   // RESET RECOVERY
   // The first command after a reset is the PREA that closes the banks the HBM kept open.
   a_recovery_prea_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    recover_q |-> !col_cmd.valid && (!row_cmd.valid || (row_cmd.op == ROW_PREA)));
+    !recover_q || (!col_cmd.valid && (!row_cmd.valid || (row_cmd.op == ROW_PREA))));
 
   // tRCD PENDING BITS
   // A pending bit always has the ACT that clears it in the history, below the clearing age.
@@ -191,24 +201,25 @@ module hbc_pc_sched_chk
 
     a_rcd_clears :
     assert property (@(posedge clk) disable iff (!rst_n)
-      bank_rcd_q[b] |-> cleared_later || (row_cmd.valid && (row_cmd.op == ROW_ACT)
-                                          && (row_cmd.bank == BANK_W'(b))));
+      !bank_rcd_q[b] || cleared_later
+      || (row_cmd.valid && (row_cmd.op == ROW_ACT) && (row_cmd.bank == BANK_W'(b))));
   end
 
   // PICK
+  // Yosys has no $onehot0, so a one-hot check clears the lowest set bit.
   a_pick_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      pick
-  ) && ((pick & ~pick_req) == '0) && ((pick != '0) == (pick_req != '0)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((pick & (pick - 1'b1)) == '0) && ((pick & ~pick_req) == '0)
+    && ((pick != '0) == (pick_req != '0)));
 
   // While any entry is aged only aged entries are picked.
   a_pick_aged :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s1_any_aged_q && (pick != '0) |-> ((pick & ~entry_aged_q) == '0));
+    !(s1_any_aged_q && (pick != '0)) || ((pick & ~entry_aged_q) == '0));
 
   a_pick_q_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(pick_q) && (!col_cmd.valid || (pick_q != '0)));
+    ((pick_q & (pick_q - 1'b1)) == '0) && (!col_cmd.valid || (pick_q != '0)));
 
   a_issue_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (col_issue & ~entry_valid_q) == '0);
@@ -216,57 +227,71 @@ module hbc_pc_sched_chk
   for (genvar i = 0; i < DEPTH; i++) begin : g_entry
 
     a_issue_once :
-    assert property (@(posedge clk) disable iff (!rst_n) col_issue[i] |-> !issued_q[i]);
+    assert property (@(posedge clk) disable iff (!rst_n) !col_issue[i] || !issued_q[i]);
 
     // A hit bit stands for the row that is open in its bank now, or that the
     // ACT in the command register is opening.
     a_hit_row_open :
     assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid_q[i] && entry_hit_q[i] |->
-        (ref_open_q[entry_q[i].bank] && (ref_row_q[entry_q[i].bank] == entry_q[i].row))
-        || (row_cmd.valid && (row_cmd.op == ROW_ACT) && (row_cmd.bank == entry_q[i].bank)
-            && (row_cmd.row == entry_q[i].row)));
+      !(entry_valid_q[i] && entry_hit_q[i])
+      || (ref_open_q[entry_q[i].bank] && (ref_row_q[entry_q[i].bank] == entry_q[i].row))
+      || (row_cmd.valid && (row_cmd.op == ROW_ACT) && (row_cmd.bank == entry_q[i].bank)
+          && (row_cmd.row == entry_q[i].row)));
 
     // An ACT gives its hit bit to every entry linked to the entry that caused it.
+    logic shared_act_q;
+    logic new_entry_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        shared_act_q <= 1'b0;
+        new_entry_q  <= 1'b0;
+      end else begin
+        shared_act_q <= row_cmd.valid && (row_cmd.op == ROW_ACT) && entry_valid_q[i]
+                     && entry_link_q[i] && !col_issue[i] && !(enq_fire && alloc_onehot[i])
+                     && (entry_q[i].link_idx == pick_idx);
+        new_entry_q  <= enq_fire && alloc_onehot[i];
+      end
+    end
+
     a_act_shares_hit :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      row_cmd.valid && (row_cmd.op == ROW_ACT) && entry_valid_q[i] && entry_link_q[i]
-      && !col_issue[i] && !(enq_fire && alloc_onehot[i]) && (entry_q[i].link_idx == pick_idx)
-      |=> entry_hit_q[i]);
+    assert property (@(posedge clk) disable iff (!rst_n) !shared_act_q || entry_hit_q[i]);
 
     // A member links to a queued root of its bank and row. Only in the cycle after the root's
     // column command may the root be gone, and the member is released then.
     a_link_target :
     assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid_q[i] && entry_link_q[i] && !(col_cmd.valid && (entry_q[i].link_idx == pick_idx))
-      |-> entry_valid_q[entry_q[i].link_idx] && !entry_link_q[entry_q[i].link_idx]
-        && age_older[entry_q[i].link_idx][i]
-        && (entry_q[entry_q[i].link_idx].bank == entry_q[i].bank)
-        && (entry_q[entry_q[i].link_idx].row == entry_q[i].row));
+      !(entry_valid_q[i] && entry_link_q[i]
+        && !(col_cmd.valid && (entry_q[i].link_idx == pick_idx)))
+      || (entry_valid_q[entry_q[i].link_idx] && !entry_link_q[entry_q[i].link_idx]
+          && age_older[entry_q[i].link_idx][i]
+          && (entry_q[entry_q[i].link_idx].bank == entry_q[i].bank)
+          && (entry_q[entry_q[i].link_idx].row == entry_q[i].row)));
 
     a_member_no_row_cmd :
     assert property (@(posedge clk) disable iff (!rst_n)
-      pick[i] && entry_link_q[i] |-> col_issue[i]);
+      !(pick[i] && entry_link_q[i]) || col_issue[i]);
 
     a_wait_target :
     assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid_q[i] && entry_wait_q[i] && !(col_cmd.valid && (entry_q[i].wait_idx == pick_idx))
-      |-> entry_valid_q[entry_q[i].wait_idx] && age_older[entry_q[i].wait_idx][i]
-        && (entry_q[entry_q[i].wait_idx].bank == entry_q[i].bank)
-        && (entry_q[entry_q[i].wait_idx].row == entry_q[i].row)
-        && (entry_q[entry_q[i].wait_idx].col == entry_q[i].col));
+      !(entry_valid_q[i] && entry_wait_q[i]
+        && !(col_cmd.valid && (entry_q[i].wait_idx == pick_idx)))
+      || (entry_valid_q[entry_q[i].wait_idx] && age_older[entry_q[i].wait_idx][i]
+          && (entry_q[entry_q[i].wait_idx].bank == entry_q[i].bank)
+          && (entry_q[entry_q[i].wait_idx].row == entry_q[i].row)
+          && (entry_q[entry_q[i].wait_idx].col == entry_q[i].col)));
 
     // The bank code of an entry matches its bank.
     a_bank_code :
     assert property (@(posedge clk) disable iff (!rst_n)
-      entry_valid_q[i] |->
-        (entry_q[i].group_onehot == (NUM_GROUPS'(1) << entry_q[i].bank[BANK_W-1-:BG_W]))
-        && (entry_q[i].member_onehot
-            == (BANKS_PER_GROUP'(1) << entry_q[i].bank[BANK_W-BG_W-1:0])));
+      !entry_valid_q[i]
+      || ((entry_q[i].group_onehot == (NUM_GROUPS'(1) << entry_q[i].bank[BANK_W-1-:BG_W]))
+          && (entry_q[i].member_onehot
+              == (BANKS_PER_GROUP'(1) << entry_q[i].bank[BANK_W-BG_W-1:0]))));
 
     a_pick_oldest :
     assert property (@(posedge clk) disable iff (!rst_n)
-      pick[i] |-> ((pick_req & ~pick & ~age_older[i]) == '0));
+      !pick[i] || ((pick_req & ~pick & ~age_older[i]) == '0));
 
     for (genvar j = 0; j < DEPTH; j++) begin : g_pair
       if (i != j) begin : g_other
@@ -277,13 +302,12 @@ module hbc_pc_sched_chk
         // Of two queued entries to one line, the younger always waits.
         a_line_order :
         assert property (@(posedge clk) disable iff (!rst_n)
-          entry_valid_q[i] && entry_valid_q[j] && age_older[i][j]
-          && (entry_q[i].bank == entry_q[j].bank) && (entry_q[i].row == entry_q[j].row)
-          && (entry_q[i].col == entry_q[j].col) |-> entry_wait_q[j]);
+          !(entry_valid_q[i] && entry_valid_q[j] && age_older[i][j]
+            && (entry_q[i].bank == entry_q[j].bank) && (entry_q[i].row == entry_q[j].row)
+            && (entry_q[i].col == entry_q[j].col)) || entry_wait_q[j]);
 
         a_new_youngest :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          enq_fire && alloc_onehot[i] |=> age_older[j][i]);
+        assert property (@(posedge clk) disable iff (!rst_n) !new_entry_q || age_older[j][i]);
 
       end
     end

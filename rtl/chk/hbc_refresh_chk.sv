@@ -58,19 +58,19 @@ module hbc_refresh_chk
   // A REFpb pulls a bank in only to one short of the limit.
   a_pullin_short :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ref_issue && (ref_op == ROW_REFPB) |-> bank_owed[scan_q] > pullin_floor + 1);
+    !(ref_issue && (ref_op == ROW_REFPB)) || (bank_owed[scan_q] > pullin_floor + 1));
 
   // COMMANDS
   a_refab_after_tick :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ref_issue && (ref_op == ROW_REFAB) |-> tick_since_refab_q);
+    !(ref_issue && (ref_op == ROW_REFAB)) || tick_since_refab_q);
 
   a_refab_forced :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ref_valid && ((ref_op == ROW_REFAB) || (ref_op == ROW_PREA)) |-> ref_block);
+    !(ref_valid && ((ref_op == ROW_REFAB) || (ref_op == ROW_PREA))) || ref_block);
 
   a_idle_when_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !ref_enable && !recover_q |-> !ref_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) ref_enable || recover_q || !ref_valid);
 
   // PACING
   a_pace_credit_range :
@@ -78,11 +78,11 @@ module hbc_refresh_chk
 
   a_refpb_paced :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ref_issue && (ref_op == ROW_REFPB) |-> (pace_credit_q != '0));
+    !(ref_issue && (ref_op == ROW_REFPB)) || (pace_credit_q != '0));
 
   a_recovery_prea_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    recover_q && ref_valid |-> (ref_op == ROW_PREA));
+    !(recover_q && ref_valid) || (ref_op == ROW_PREA));
 
 endmodule
 
