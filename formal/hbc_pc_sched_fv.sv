@@ -4,7 +4,9 @@ module hbc_pc_sched_fv
 (
     input logic        clk,
     input logic        phy_ready,
+    input logic        recover_done,
     input logic        ref_tick,
+    input logic        ref_pace,
     input logic        enq_valid,
     input hbc_pc_req_t enq_req,
     input logic        rd_grant,
@@ -23,26 +25,29 @@ module hbc_pc_sched_fv
   assign rst_n = reset_done_q;
 
   // CONFIGURATION
-  // Short timings keep the model within reach of the solver, and tRC still
-  // exceeds tRRD_L as on a real device.
+  // Short timings keep the model within reach of the solver. tRCD above 3 takes the pending-bit
+  // path of the timing unit, and tRC - tRP above tRAS sets the ACT to PRE spacing. REF_TREFI is
+  // the smallest legal value, so a second tick can come 32 cycles after recovery, and a pull-in
+  // limit of 2 lets a bank be pulled in once. A forced refresh must still fit in a hot tick
+  // period (16 cycles), which the longest close of 7 cycles and tRP of 2 allow.
   hbc_timing_t      cfg_timing;
   hbc_sched_cfg_t   cfg_sched;
   hbc_refresh_cfg_t cfg_refresh;
 
   always_comb begin
     cfg_timing                 = '0;
-    cfg_timing.rcd             = 8'd2;
+    cfg_timing.rcd             = 8'd4;
     cfg_timing.rp              = 8'd2;
     cfg_timing.ras             = 8'd3;
-    cfg_timing.rc              = 8'd5;
+    cfg_timing.rc              = 8'd6;
     cfg_timing.rrd_s           = 8'd1;
-    cfg_timing.rrd_l           = 8'd2;
+    cfg_timing.rrd_l           = 8'd3;
     cfg_timing.faw             = 8'd4;
     cfg_timing.ccd_s           = 8'd1;
-    cfg_timing.ccd_l           = 8'd2;
+    cfg_timing.ccd_l           = 8'd3;
     cfg_timing.wtr_s           = 8'd1;
     cfg_timing.wtr_l           = 8'd2;
-    cfg_timing.rtw             = 8'd2;
+    cfg_timing.rtw             = 8'd3;
     cfg_timing.wr              = 8'd1;
     cfg_timing.rtp             = 8'd1;
     cfg_timing.rfcpb           = 10'd4;
@@ -52,17 +57,66 @@ module hbc_pc_sched_fv
     cfg_sched.write_low        = 5'd1;
     cfg_sched.age_cap          = 10'd4;
     cfg_refresh.enable         = 1'b1;
-    cfg_refresh.trefi          = 16'd48;
+    cfg_refresh.trefi          = 16'd32;
     cfg_refresh.postpone_limit = 4'd1;
-    cfg_refresh.pullin_limit   = 4'd1;
+    cfg_refresh.pullin_limit   = 4'd2;
+  end
+
+  // DERIVED SPACINGS AND AGE TICK
+  // The recovery count of the derive unit is 1,024 ready cycles, far past any depth here, so its
+  // output is left unused and the harness raises recovered when the solver chooses.
+  hbc_sched_timing_t sched_timing;
+  logic              age_tick;
+  logic              derive_recovered;
+
+  hbc_sched_derive u_derive (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg_timing  (cfg_timing),
+      .cfg_sched   (cfg_sched),
+      .phy_ready   (phy_ready),
+      .sched_timing(sched_timing),
+      .age_tick    (age_tick),
+      .recovered   (derive_recovered)
+  );
+
+  // RECOVERY AND TICKS
+  // Recovered stays high until the next reset. The tick counter is held at 0 unless refresh is
+  // enabled, the PHY ready and recovery over, so a tick needs at least REF_TREFI / 2 running
+  // cycles in a row, the tick cycle included. The pace input is left free, which at this REF_TREFI
+  // is close to what the pace counter gives (a pulse every two cycles, or every cycle while hot).
+  logic        recovered_q;
+  logic        tick_running;
+  logic [15:0] tick_count_q;
+
+  assign tick_running = cfg_refresh.enable && phy_ready && recovered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recovered_q  <= 1'b0;
+      tick_count_q <= '0;
+    end else begin
+      if (recover_done) begin
+        recovered_q <= 1'b1;
+      end
+      if (!tick_running || ref_tick) begin
+        tick_count_q <= '0;
+      end else if (tick_count_q != '1) begin
+        tick_count_q <= tick_count_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    assume (!ref_tick
+            || (tick_running && (17'(tick_count_q) + 17'd1 >= 17'(cfg_refresh.trefi >> 1))));
   end
 
   // REQUEST SPACE
-  // Two rows and four banks in two bank groups give every hit, miss, conflict
-  // and bank-group case. Refresh still runs over all 16 banks.
+  // Two rows of the four banks in two bank groups give every hit, miss, conflict
+  // and bank-group case.
   always_comb begin
     assume (enq_req.row[ROW_W-1:1] == '0);
-    assume (enq_req.bank[1] == 1'b0 && enq_req.bank[3] == 1'b0);
     assume (enq_req.col[COL_W-1:1] == '0);
     assume (enq_req.tag[QTAG_W-1:3] == '0);
   end
@@ -79,11 +133,14 @@ module hbc_pc_sched_fv
   hbc_pc_sched dut (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cfg_timing    (cfg_timing),
+      .sched_timing  (sched_timing),
       .cfg_sched     (cfg_sched),
       .cfg_refresh   (cfg_refresh),
+      .age_tick      (age_tick),
+      .recovered     (recovered_q),
       .phy_ready     (phy_ready),
       .ref_tick      (ref_tick),
+      .ref_pace      (ref_pace),
       .enq_valid     (enq_valid),
       .enq_req       (enq_req),
       .credit        (credit),
@@ -96,6 +153,26 @@ module hbc_pc_sched_fv
       .col_cmd       (col_cmd),
       .evt_refpb     (evt_refpb),
       .evt_refab     (evt_refab)
+  );
+
+  // PROPERTIES
+  // The checker reads the raw timing registers, so its rules do not depend on the derive unit.
+  hbc_pc_sched_prop_chk u_prop (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg_timing (cfg_timing),
+      .cfg_sched  (cfg_sched),
+      .cfg_refresh(cfg_refresh),
+      .recovered  (recovered_q),
+      .phy_ready  (phy_ready),
+      .ref_tick   (ref_tick),
+      .enq_valid  (enq_valid),
+      .enq_req    (enq_req),
+      .credit     (credit),
+      .rd_grant   (rd_grant),
+      .wr_grant   (wr_grant),
+      .row_cmd    (row_cmd),
+      .col_cmd    (col_cmd)
   );
 
 endmodule

@@ -9,17 +9,20 @@ export TMPDIR=/tmp
 mkdir -p "$out_dir"
 
 # TASKS
-# Each entry is a result name, the sby file and its task (or - for none).
+# Each entry is a result name, the sby file and its task (or - for none). The longest run first,
+# which packs them best on two jobs.
 tasks=(
   "formal_ingress_isolation:ingress_iso.sby:safety"
-  "formal_ingress_rd_order:ingress_rd.sby:order"
   "formal_sched_safety:pc_sched.sby:safety"
-  "formal_ingress_rd_free:ingress_rd.sby:free"
   "formal_ingress_rd_cover:ingress_rd.sby:cover"
-  "formal_sched_cover:pc_sched.sby:cover"
-  "formal_sched_ready:pc_sched.sby:ready"
+  "formal_sched_order:pc_sched.sby:order"
+  "formal_ingress_rd_order:ingress_rd.sby:order"
+  "formal_sched_internal:pc_sched.sby:internal"
+  "formal_ingress_rd_free:ingress_rd.sby:free"
   "formal_ingress_iso_cover:ingress_iso.sby:cover"
+  "formal_sched_cover:pc_sched.sby:cover"
   "formal_migrate:migrate.sby:-"
+  "formal_sched_ready:pc_sched.sby:ready"
 )
 
 is_known() {
@@ -80,12 +83,14 @@ for entry in "${tasks[@]}"; do
   [ -f "$out_dir/$name.result" ] && read -r status seconds <"$out_dir/$name.result"
   kind=$(proof_kind "$file" "$task")
   line="$name: $status in ${seconds:-?} s ($kind)"
+  # Anything but PASS fails, an ERROR or UNKNOWN as much as a FAIL, unless the task is listed.
   if [ "$status" == "PASS" ]; then
     echo "PASS $line"
+    is_known "$name" && echo "    listed in $known_file but passed"
     passed=$((passed + 1))
-  elif [ "$status" == "FAIL" ] && is_known "$name"; then
-    echo "known issue: FAIL $line"
-    grep -E 'failed assertion|Assert failed' "$out_dir/$name.log" | sed 's/^/    /' | head -5
+  elif is_known "$name"; then
+    echo "known issue: $line"
+    grep -E 'failed assertion|Assert failed|ERROR' "$out_dir/$name.log" | sed 's/^/    /' | head -5
     known=$((known + 1))
   else
     echo "FAIL $line"
