@@ -26,10 +26,10 @@ module hbc_pc_sched_fv
 
   // CONFIGURATION
   // Short timings keep the model within reach of the solver. tRCD above 3 takes the pending-bit
-  // path of the timing unit, and tRC - tRP above tRAS sets the ACT to PRE spacing. REF_TREFI is
-  // the smallest legal value, so a second tick can come 32 cycles after recovery, and a pull-in
-  // limit of 2 lets a bank be pulled in once. A forced refresh must still fit in a hot tick
-  // period (16 cycles), which the longest close of 7 cycles and tRP of 2 allow.
+  // path of the timing unit, and tRC - tRP and tRCD, not tRAS, set the ACT to PRE spacing.
+  // REF_TREFI is the smallest legal value, so a second tick can come 32 cycles after recovery,
+  // and a pull-in limit of 2 lets a bank be pulled in once. A forced refresh must still fit in a
+  // hot tick period (16 cycles), which the longest close of 7 cycles and tRP of 2 allow.
   hbc_timing_t      cfg_timing;
   hbc_sched_cfg_t   cfg_sched;
   hbc_refresh_cfg_t cfg_refresh;
