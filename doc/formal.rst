@@ -4,18 +4,29 @@ Formal proofs
 ``make formal`` runs SymbiYosys on four small harnesses in ``formal/``. Each harness instantiates
 one unit, or the migration engine with two map pipelines, and ties the configuration to constants.
 The properties sit in checker modules in ``rtl/chk`` (files ending in ``_prop_chk.sv``). The
-ingress, read tracker and scheduler checkers are bound to their units. The migration checker is
+ingress and read tracker checkers are bound to their units. The migration checker is
 instantiated by its harness and bound to the first port's write map of ``hbc_top`` by
 ``hbc_migrate_prop_bind.sv``. All of them are listed in ``rtl/hbc_chk.f``, so the same assertions
-run in the top-level benches of ``make test``, and the scheduler bench picks up the scheduler
-checker as well.
+run in the top-level benches of ``make test``.
+
+The scheduler checker checks the commands against the raw timing registers, so that its rules do
+not depend on ``hbc_sched_derive``, which turns those registers into the spacings the scheduler
+takes. The scheduler never sees the registers, so the checker is instantiated by its harness, by
+``hbc_pc_sched_prop_bind.sv`` once for every PC of ``hbc_top`` (from the register outputs), and
+by ``dv/sched/hbc_pc_sched_prop_bind.sv`` on the wrapper of the scheduler bench. The scheduler
+harness also reads the bound checkers of the scheduler and its refresh slice
+(``hbc_pc_sched_chk.sv``, ``hbc_refresh_chk.sv``), whose invariants over the queue, the hit bits,
+the wait and link chains and the refresh credits are proved in a task of their own.
 
 Method
 ------
 
 Every property is a single expression over registered monitor state, written once as
 ``assert property (@(posedge clk) disable iff (!rst_n) expr)``. Yosys accepts that form and
-Verilator checks it as concurrent SVA. Nothing uses implications or sequences.
+Verilator checks it as concurrent SVA. Nothing uses implications or sequences. The scheduler and
+refresh bound checkers were written with implications and have been rewritten in this form
+(``a |-> b`` as ``!a || b``, and ``a |=> b`` with ``a`` registered), and their one-hot checks no
+longer use ``$onehot0``, which Yosys lacks.
 
 The monitors follow the environment and monitor split of the case study on model checking the FIRE
 automotive safety chip (its sections on the environment and on the monitor). A monitor watches the
@@ -38,8 +49,12 @@ Sizes
 
 The formal build reads ``formal/hbc_cfg_pkg.sv`` in place of a build package. It has two ports,
 one stack, 8 PCs, a 4-entry PC queue and 4 device granules, and the harnesses use 2-bit AXI IDs
-for the read tracker and 1-bit IDs for the isolation harness. Some sizes are constants of
-``hbc_pkg`` that the build packages cannot change, so those units are proved at their full size.
+for the read tracker and 1-bit IDs for the isolation harness. The scheduler harness reads
+``formal/hbc_cfg_sched_pkg.sv``, which has the same sizes and 4 banks in 2 bank groups
+(NUM_BANKS 4, BG_W 1) in place of the 16 banks in 4 bank groups of both builds. The bank and
+bank-group counts are build-package constants for this reason, and no scheduler or refresh RTL
+assumes particular values. Some sizes are constants of ``hbc_pkg`` that the build packages cannot
+change, so those units are proved at their full size.
 
 .. list-table::
    :header-rows: 1
@@ -54,9 +69,6 @@ for the read tracker and 1-bit IDs for the isolation harness. Some sizes are con
      - 64
      - TABLE_ENTRIES from the build package, because the start check reads every entry and no copy
        can begin before about cycle 70
-   * - NUM_BANKS (scheduler)
-     - 16
-     - NUM_BANKS and BG_W from the build package
    * - QUEUE_DEPTH (scheduler)
      - 4
      - already set by the build package
@@ -79,12 +91,18 @@ Each harness leaves every input free except for the rules below.
   any value. The map may take a line or admit one in any cycle, but a line is admitted
   (``adm_rd_valid``, ``adm_wr_valid``) or completed outside every region (``map_rd_err_valid``,
   ``map_wr_err_valid``) only after the map has taken it.
-* Scheduler. The timing registers hold short values (tRCD 2, tRP 2, tRAS 3, tRC 5, tRRD_S 1,
-  tRRD_L 2, tFAW 4, tCCD_S 1, tCCD_L 2, tWTR_S 1, tWTR_L 2, tRTW 2, tWR 1, tRTP 1, tRFCpb 4,
-  tRFCab 6, tRREFD 1), the age cap is 4, REF_TREFI is 48 and both refresh limits are 1. Requests
-  use two rows, four banks in two bank groups, two columns and eight tags. An enqueue needs a free
-  credit, a tag is not reused while its request is queued, and ticks are at least REF_TREFI / 2
-  apart.
+* Scheduler. The harness drives ``hbc_sched_derive`` with the timing registers, as ``hbc_top``
+  does, and the scheduler takes its spacings and its age tick. The registers hold short values
+  (tRCD 4, tRP 2, tRAS 3, tRC 6, tRRD_S 1, tRRD_L 3, tFAW 4, tCCD_S 1, tCCD_L 3, tWTR_S 1,
+  tWTR_L 2, tRTW 3, tWR 1, tRTP 1, tRFCpb 4, tRFCab 6, tRREFD 1), the age cap is 4, REF_TREFI is
+  32 (its smallest legal value), the postponement limit is 1 and the pull-in limit 2. tRCD above
+  3 takes the pending-bit path of the timing unit, and tRC - tRP and tRCD, not tRAS, set the ACT
+  to PRE spacing. The recovery count of the derive unit needs 1,024 ready cycles, so its output is left
+  unused, and ``recovered`` rises in a cycle the solver picks and stays high until reset. The tick
+  counter is held while refresh is off, the PHY is not ready or recovery is not over, so a tick
+  needs REF_TREFI / 2 such cycles in a row, which covers the hot period. The pace input is free.
+  Requests use two rows, the four banks, two columns and eight tags. An enqueue needs a free
+  credit, and a tag is not reused while its request is queued.
 * Migration. Region 0 is the only enabled region, at 1,024 lines on one stack. Host requests are
   writes to region 0 with four tags, none reused while in the map or the router. A router and PC
   queue model admits requests and returns copy data whenever the solver chooses, and it reports
@@ -129,7 +147,13 @@ Properties
    * - ``dram_timing``
      - scheduler
      - every command keeps the timing and bank-state rules of the interface specification, checked
-       against a model of the last command per bank, per bank group and per PC
+       against a model of the last command per bank, per bank group and per PC that is computed
+       from the raw timing registers. Every bank counts as open after a reset, because the HBM
+       keeps its banks.
+   * - ``recovery_first``
+     - scheduler
+     - after a reset the first command is a PREA, issued only after a cycle with ``recovered``
+       high
    * - ``command_after_ready``, ``column_after_grant``
      - scheduler
      - a command follows a cycle with the PHY ready, and a RD or WR a cycle with its lane grant
@@ -146,7 +170,11 @@ Properties
    * - ``oldest_progress``
      - scheduler
      - the oldest request issues within the service bound below, counted in cycles with the PHY
-       ready and both lane grants given
+       ready, both lane grants given and the recovery PREA issued (simulation only)
+   * - ``a_*`` (internal)
+     - ``hbc_pc_sched_chk``, ``hbc_refresh_chk``
+     - the queue, credit, pick, age, link, wait, hit-bit and tRCD invariants of the scheduler and
+       the credit, pacing and forced-refresh invariants of the refresh slice
    * - ``write_held_during_copy``
      - migration
      - no host write to the watched line leaves the map between its copy read and the admission of
@@ -168,7 +196,8 @@ tCCD_L and 32 cycles. It covers one forced refresh, one REFpb under way, closing
 bank, one turnaround, the two selection stages and the 15-cycle write stall. A request becomes
 the oldest once the at most QUEUE_DEPTH - 1 requests ahead of it have issued, so QUEUE_DEPTH times
 this bound limits every wait. That product is not checked on its own. At the formal timings the
-bound is 83 cycles.
+bound is 88 cycles, more than twice the deepest scheduler task, so the property is left out of
+every task and runs in the scheduler and top-level benches only.
 
 The isolation checker sees a line leave the ingress when a request register that was empty or
 handed over in the previous cycle is valid. The line was then placed at the last edge, so it is
@@ -193,12 +222,6 @@ stated as a property, because the line request carries no host granule.
 Results
 -------
 
-The scheduler results below were obtained on the scheduler before its redesign for area. The
-redesigned scheduler takes derived spacings from ``hbc_sched_derive`` in place of the raw timing
-registers, and the scheduler harness and ``hbc_pc_sched_prop_chk.sv`` still read the raw
-registers, so the three scheduler tasks fail to elaborate today. They are listed in
-``dv/known_failures.txt``, and the checker is left out of ``rtl/hbc_chk.f`` until it is ported.
-
 .. list-table::
    :header-rows: 1
 
@@ -214,71 +237,99 @@ registers, so the three scheduler tasks fail to elaborate today. They are listed
      - smtbmc, bitwuzla
      - bounded, 16
      - pass
-     - 232
+     - 269
    * - ``formal_ingress_iso_cover``
      - covers of the isolation task
      - smtbmc, yices
      - cover, 12
      - all three reached by step 10
-     - 45
+     - 32
    * - ``formal_ingress_rd_order``
      - every ingress read property, with the line marker
      - smtbmc, yices
      - bounded, 13
      - pass
-     - 77
+     - 41
    * - ``formal_ingress_rd_free``
      - every ingress read property except the marker pair, with any burst and any tables
      - smtbmc, yices
      - bounded, 12
      - pass
-     - 53
+     - 33
    * - ``formal_ingress_rd_cover``
      - covers of the order task
      - smtbmc, yices
      - cover, 13
      - both reached at step 12
-     - 88
+     - 93
    * - ``formal_sched_safety``
-     - every scheduler property
-     - smtbmc, yices
-     - bounded, 12
+     - ``dram_timing``, ``recovery_first``, ``command_after_ready``, ``column_after_grant``,
+       ``refresh_allowance``
+     - abc bmc3
+     - bounded, 36
      - pass
-     - 61
+     - 403
+   * - ``formal_sched_order``
+     - ``issue_once``, ``issue_address``, ``line_order``
+     - abc bmc3
+     - bounded, 16
+     - pass
+     - 95
+   * - ``formal_sched_internal``
+     - the ``a_*`` invariants of ``hbc_pc_sched_chk`` and ``hbc_refresh_chk``
+     - abc bmc3
+     - bounded, 18
+     - pass
+     - 83
    * - ``formal_sched_cover``
-     - covers of the safety task
+     - covers of the scheduler tasks
      - smtbmc, yices
-     - cover, 12
-     - both reached by step 11
-     - 21
+     - cover, 36
+     - all seven reached by step 34
+     - 31
    * - ``formal_sched_ready``
-     - ``command_after_ready``, ``column_after_grant``
+     - ``recovery_first``, ``command_after_ready``, ``column_after_grant``
      - abc pdr
      - unbounded
      - pass
-     - 12
+     - 29
    * - ``formal_migrate``
      - every migration property
      - smtbmc, yices
      - bounded, 10
      - pass
-     - 19
+     - 7
 
-The times are wall-clock seconds of one ``make formal`` run with two tasks at a time, on a shared
-8-core machine under a load average of about 12. The whole run took 5 min 11 s.
+The times are wall-clock seconds of one ``taskset -c 0,1 make formal FORMAL_JOBS=2`` run, two tasks
+at a time on two cores of a shared 8-core machine under a load average of 8 to 14, with other jobs
+on the same two cores (the run got 126% of them). The whole run took 9 min 23 s. An earlier run of
+the same tasks under lighter load took 6 min 50 s, with 185 s for the scheduler safety task.
 
-The isolation task uses bitwuzla. With yices, step 13 alone took over four minutes.
+The isolation task uses bitwuzla. With yices, step 13 alone took over four minutes. The scheduler
+tasks use abc bmc3. On an early version of the scheduler harness it took 41 s for step 13 of the
+whole property set, and smtbmc with yices 100 s.
 
 A failed cover fails its task, because a bounded proof whose depth never reaches the case it
 guards proves nothing about that case. The isolation covers ask for a table change after a fenced
 write has waited for a line, and after such a change for a line that leaves and for a line that is
 revoked. The read covers ask for a beat of the watched burst that follows the end of a same-ID
-burst ahead of it, with the marker and with RLAST. The scheduler covers ask for a request that
-issues behind an earlier request to its own line, and for two column commands within reach of one
-bank group's tCCD_L.
+burst ahead of it, with the marker and with RLAST. The scheduler covers, with the first step
+that reaches each, ask for a pull-in REFpb (6), two column commands within reach of one bank
+group's tCCD_L (14), a request that issues behind an earlier request to its own line (14), an ACT
+that reopens a bank (15), a RD after a WR to its bank group (19), the PREA of a forced refresh
+(21) and a tick that follows a forced REFab after an earlier tick (34). The last is the case that
+``refresh_allowance`` guards, because a bank at the postponement limit then owes one more unless
+the REFab came in time.
 
-The same checkers were compiled into the scheduler bench (both builds), the small top-level bench
-and the small migration bench, and every test there passed with them. The migration bench has nine
+The ported scheduler checker and the rewritten scheduler and refresh checkers were compiled into
+the scheduler bench (large, small and the large build through the clock-gate model, 181 checks
+including the HBM model self-test) and the small top-level bench (30 tests), and every test
+passed. With the refresh slice changed to force one owed refresh late, ``refresh_allowance``
+fired in ``sched_hot_at_postpone_limit`` together with ``a_postpone_bound``. The large top-level
+benches were not rerun with the ported checker.
+
+Before the redesign, the checkers were compiled into the scheduler bench (both builds), the small
+top-level bench and the small migration bench, and every test there passed with them. The migration bench has nine
 tests, among them writes in the same cycle as the copy of their line, a sweep of the copy pointer
 and writes across the swap. Whether the watched line also saw host writes during its copy in those
 runs was not measured. The large top-level benches were not rerun with them.
@@ -289,12 +340,29 @@ resets (ACT and REFpb to open banks), and no assertion or assumption of any chec
 Whether a fenced write waited for a line in those runs was not measured. The large top-level bench
 was not rerun with this checker.
 
-A PDR run of the migration harness was stopped after seven minutes without a result.
+A PDR run of the migration harness was stopped after seven minutes without a result. PDR runs of
+``dram_timing``, ``refresh_allowance`` and ``issue_once`` alone on the scheduler harness were
+stopped after six minutes each, under a load average of about 16, without a result.
 
 Findings
 --------
 
-No property failed within its depth.
+No property of ``make formal`` fails within its depth.
+
+With every scheduler timing register free in a small range and held after reset (tRCD 1 to 5,
+tRP 1 to 4, tWR and tRTP 1 to 3, tRFCpb 1 to 6 and so on), ``refresh_allowance`` failed at step 35
+with tWR 3 and tRP 4. A tick put bank 0 at the postponement limit of 1, and the forced refresh
+started four cycles later. Its PREA had to wait WL + 2 + tWR = 9 cycles after a WR, and its REFab
+a further tRP, so the REFab came one cycle after the next hot tick (16 cycles on) and every bank
+owed 2 for that cycle. The allowance therefore holds only while half of REF_TREFI exceeds the time
+of a forced refresh, which the interface specification does not state (it gives only the lower
+limit of 32). At the shipped values the hot period of 780 cycles is far above that time. The run
+with free timings took seven and a half minutes to reach step 35, so ``make formal`` keeps fixed
+values, chosen so that a forced refresh fits.
+
+A first port of the scheduler harness let ticks come REF_TREFI / 2 apart across cycles with the
+PHY not ready. ``refresh_allowance`` failed there at step 33, with the REFab held back by the PHY
+until the next tick. The tick counter is held at 0 in such cycles, and the harness now follows it.
 
 The isolation task failed at step 6 on the ingress that checked ownership once per burst, when the
 burst was decoded. The ingress now checks every line again at its exit and fences extent and owner
@@ -302,8 +370,9 @@ writes, and the reworked properties pass to depth 16. The earlier property read 
 the map handshake with both tables free in every cycle. Under the fence it is ``read_handover``
 and ``write_handover``.
 
-We also ran four one-line mutations of the ingress through the isolation task with
-``formal/mutants.sh``, which is not part of ``make formal``. Each one failed it.
+We also ran one-line mutations of the ingress and of the scheduler through the tasks named in
+``formal/mutants.sh``, which is not part of ``make formal`` (``bash formal/mutants.sh <folder>
+[names]``). Each one failed its task.
 
 .. list-table::
    :header-rows: 1
@@ -323,6 +392,24 @@ We also ran four one-line mutations of the ingress through the isolation task wi
    * - ``flight_without_writes``
      - the lines-in-flight count leaves out write lines
      - ``fence_drained``
+   * - ``recovery_ignored``
+     - the recovery PREA does not wait for ``recovered``
+     - ``recovery_first`` (safety, step 3)
+   * - ``force_late``
+     - a forced refresh starts one owed refresh past the postponement limit
+     - ``refresh_allowance`` (safety, step 35)
+   * - ``rcd_unpended``
+     - the derive unit sets the tRCD pending bit only above 4
+     - ``dram_timing`` (safety, step 10)
+   * - ``issued_kept``
+     - an entry stays valid after its column command
+     - ``issue_address`` (order, step 14)
+   * - ``wait_dropped``
+     - a request to a queued line does not wait for it
+     - ``line_order`` (order, step 11)
+   * - ``hit_kept_on_pre``
+     - a PRE does not clear the hit bits of its bank
+     - ``a_hit_row_open`` (internal, step 13)
 
 Not covered
 -----------
@@ -333,12 +420,23 @@ Not covered
   migration that has not started (``write_leaves_once`` and ``write_before_copy_to_old``). In the
   Verilator benches ``rtl/chk/hbc_migrate_prop_bind.sv`` binds the checker to the first port's
   write map, and it watches the first line that the engine copies.
-* Depth 12 of the scheduler reaches no ACT after a PRE to the same bank and no RD after a WR to
-  the same bank group. tRP and tRC before a reopen, WL + 2 + tWTR_L, and the refresh allowance (two
-  ticks are 24 cycles apart) are therefore checked only in simulation. The same holds for
-  ``oldest_progress``.
-* PDR runs of ``dram_timing``, of the scoreboard properties and of ``refresh_allowance`` did not
-  close in five to seven minutes each and are not part of the target.
+* The scheduler is proved with 4 banks in 2 bank groups, a 4-entry queue and one set of timing
+  values. Where a value is 1 or 2, a wrong derived spacing goes unseen, because the counters keep
+  two cycles between commands to one bank in any case (a planted tRP - 1 passed at tRP = 2).
+* The scheduler proofs are bounded. Depth 36 of the safety task reaches one pair of ticks (the
+  second comes at step 32 at the earliest) with a forced refresh between them, so the allowance is
+  checked at a postponement limit of 1 over one tick period. The order task (depth 16) reaches a
+  same-line issue at step 14, and the cost of its properties grows about 2.5 times a step from
+  there. The internal invariants (depth 18) are cheaper to check and catch some faults that the
+  order task misses, such as a hit bit kept across a PRE (``hit_kept_on_pre`` passes the order
+  task).
+* ``oldest_progress`` is in no task, because its bound (88 cycles) is beyond every depth. It runs
+  in the scheduler and top-level benches.
+* ``recovered`` is free in the harness, so the 1,024-cycle wait of ``hbc_sched_derive`` is checked
+  only by ``sched_reset_recovery`` in the scheduler bench. The pace input is free, which allows
+  more pulses than the pace counter gives.
+* PDR runs of ``dram_timing``, ``refresh_allowance`` and the queue properties did not close in
+  five to seven minutes each and are not part of the target.
 * The isolation harness has one port, so the fence there waits for that port alone. In
   ``hbc_top`` the register block waits for the lines of every port.
 * Within depth 16 the isolation task reaches one fenced write that waits for a line (its change

@@ -57,8 +57,8 @@ the layout flow in `doc/layout.rst`.
 ## How to run
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs what it needs and runs
-`make lint elab test coverage`. `make formal` and `make mutants` are not in CI while they fail
-(see Known issues).
+`make lint elab test coverage formal`. `make mutants` is not in CI while it fails (see Known
+issues).
 
 | target | what it does |
 |---|---|
@@ -93,15 +93,15 @@ counted.
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +742.9 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 531 of 535 line points (99.3%), 724 of 730 branch points (99.2%) | `make coverage` |
 | cover points hit | every one | 54 of 54 | `make coverage` |
-| formal tasks | every one proved | 6 of 9 pass (isolation bounded at 16, read tracker at 12 and 13, migration at 10, covers reached); the 3 scheduler tasks fail to elaborate on the redesigned scheduler (listed) | `make formal` |
+| formal tasks | every one proved | 11 of 11 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, isolation at 16, read tracker at 12 and 13, migration at 10), every cover reached; 9 min 23 s on 2 cores shared with other jobs (6 min 50 s in an earlier run) | `make formal` |
 | mutants killed, equivalent or waived (at most 2) | 30 of 30 | 24 of 30 on the RTL before the scheduler redesign, 6 open (listed) | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | after global route: 49,108 cells and 9 macros, setup +582 ps, hold +26 ps; detailed routing not finished (listed) | `make pnr UNIT=ingress_rd` |
 | small build from X in Icarus, control outputs known after reset | every one | met (536,126 cells) | `make gate` |
 | full large build, cells summed over units | none | 2.03 million, before the scheduler redesign and the ingress exit check | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +514 ps, before the same changes | `make synth` |
-| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 16.3 minutes on 2026-12-19 (230 passed, 0 failed, 2 known issues) | `bash .ci/run` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | well inside 120 minutes | 48.5 minutes on 2026-12-19, at the state before the scheduler redesign was merged, with `make formal` stopping early on 55 s | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 16.3 minutes on 2026-12-19 (230 passed, 0 failed, 2 known issues), before `make formal` was added back; not rerun with it | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | well inside 120 minutes | 48.5 minutes on 2026-12-19, at the state before the scheduler redesign was merged, with `make formal` stopping early on 55 s; `make formal` alone now takes 7 to 9.5 minutes on 2 cores, and the whole run was not repeated | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here, and it was not run again after the scheduler redesign.
@@ -120,9 +120,9 @@ that was running other builds and a layout at the same time.
 | After a block reset the refresh credits restart at zero. | The DRAM is not reset, so refreshes it was owed before the reset and the 1,024 recovery cycles are not paid back, and a bank can pass its postponement allowance across a reset. |
 | With a tick period under 8 x tRFCpb more forced REFabs occur. | The two shared refresh timers allow two REFpbs in flight per PC. |
 | The migration property `write_after_copy_to_new` fires in the large build's migration_live (seed 111, cycle 18075), listed in `dv/known_failures.txt`. | Every read of that test returns the expected data, and the property passes in the small build and in `make formal`. Whether the property or the design is wrong has not been analyzed, so a lost write during a migration in the large build is not ruled out. One possible cause, not checked, is that the checker keeps the first copied line's new location across later table changes. |
-| The formal scheduler tasks fail (listed in `dv/known_failures.txt`). | Their harness and property checker still read the raw timing registers, which the redesigned scheduler no longer takes, so the checker is also left out of `rtl/hbc_chk.f`. |
-| Formal depth is short of some cases. | The migration proof (depth 10) ends before the first copy, which needs about 70 cycles. The scheduler depth of 12 reaches no reopen of a bank and no tWTR_L case. These run in simulation only. |
-| `make formal` fails, so it is not in CI, and `make mutants` fails and is not in CI either. | The lines were drawn before the scheduler redesign, so three rows name lines the current RTL no longer holds. Rows 17 and 28 survive and need new tests (a staging lookup in the map bench, a REGION_STACK read-back per region), and rows 7, 20, 23 and 29 have no finished eqy proof. |
+| Formal depth is short of some cases. | The migration proof (depth 10) ends before the first copy, which needs about 70 cycles. The scheduler proofs are bounded: timing, recovery and refresh allowance at depth 36 (one pair of ticks), issue, address and same-line order at depth 16, the internal invariants at depth 18, and the scheduler is proved with 4 banks, not 16. The oldest request's service bound (88 cycles at the formal timings) is beyond every depth and is checked in simulation only. |
+| The refresh allowance needs a forced refresh to fit in half of REF_TREFI, which the interface specification does not state. | A formal run of the scheduler harness with every timing value free in a small range found that at REF_TREFI 32 with tWR 3 and tRP 4 a bank owes one refresh over its postponement limit for a cycle, because the forced REFab comes one cycle after the next hot tick. Only the lower limit of 32 is specified. At the shipped values the hot period (780 cycles) is far above the time of a forced refresh. `make formal` uses fixed timing values that fit. |
+| `make mutants` fails and is not in CI. | The lines were drawn before the scheduler redesign, so three rows name lines the current RTL no longer holds. Rows 17 and 28 survive and need new tests (a staging lookup in the map bench, a REGION_STACK read-back per region), and rows 7, 20, 23 and 29 have no finished eqy proof. |
 | The ingress read path layout has not finished detailed routing, and no other unit besides the tick generator is laid out. | The layout ran in the background of the work and did not finish. The PC scheduler, the address map variants, the rebalancer, the migration engine and a data lane are still to be laid out, and CTS through the scheduler's clock gates and hold at BC are not checked. |
 | The netlist's top-level test has not run. | Verilating the 536,126-cell small build took 21 minutes and 7.6 GB, and its C++ compile did not finish. |
 | No top-level test reaches the address map's re-read of a waiting request at a table swap. | Only the address-map unit bench (mig_*_map_swap) catches its removal. |
