@@ -323,10 +323,13 @@ the REFab came in time.
 
 The ported scheduler checker and the rewritten scheduler and refresh checkers were compiled into
 the scheduler bench (large, small and the large build through the clock-gate model, 181 checks
-including the HBM model self-test) and the small top-level bench (30 tests), and every test
-passed. With the refresh slice changed to force one owed refresh late, ``refresh_allowance``
-fired in ``sched_hot_at_postpone_limit`` together with ``a_postpone_bound``. The large top-level
-benches were not rerun with the ported checker.
+including the HBM model self-test), the small top-level bench (30 tests), the small migration
+bench (10 tests) and the large top-level bench (32 tests, with the checker on all 64 PCs). Every
+test passed except the listed ``large.migration_live``, where only the migration property
+``write_after_copy_to_new`` fired, and no scheduler property fired anywhere. With the refresh
+slice changed to force one owed refresh late, ``refresh_allowance`` fired in
+``sched_hot_at_postpone_limit`` together with ``a_postpone_bound``. The large migration bench was
+not rerun.
 
 Before the redesign, the checkers were compiled into the scheduler bench (both builds), the small
 top-level bench and the small migration bench, and every test there passed with them. The migration bench has nine
