@@ -57,8 +57,7 @@ the layout flow in `doc/layout.rst`.
 ## How to run
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs what it needs and runs
-`make lint elab test coverage mutants`. `make formal` is not in CI while it fails (see Known
-issues).
+`make lint elab test coverage formal mutants`.
 
 | target | what it does |
 |---|---|
@@ -93,15 +92,15 @@ counted.
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +742.9 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 531 of 535 line points (99.3%), 724 of 730 branch points (99.2%) | `make coverage` |
 | cover points hit | every one | 54 of 54 | `make coverage` |
-| formal tasks | every one proved | 6 of 9 pass (isolation bounded at 16, read tracker at 12 and 13, migration at 10, covers reached); the 3 scheduler tasks fail to elaborate on the redesigned scheduler (listed) | `make formal` |
+| formal tasks | every one proved | 11 of 11 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, isolation at 16, read tracker at 12 and 13, migration at 10), every cover reached; 9 min 23 s on 2 cores shared with other jobs (6 min 50 s in an earlier run) | `make formal` |
 | mutants killed, equivalent or waived (at most 2) | 30 of 30 | 30 of 30 on the current RTL: 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | after global route: 49,108 cells and 9 macros, setup +582 ps, hold +26 ps; detailed routing not finished (listed) | `make pnr UNIT=ingress_rd` |
 | small build from X in Icarus, control outputs known after reset | every one | met (536,126 cells) | `make gate` |
 | full large build, cells summed over units | none | 2.03 million, before the scheduler redesign and the ingress exit check | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +514 ps, before the same changes | `make synth` |
-| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 16.3 minutes on 2026-12-19 (230 passed, 0 failed, 2 known issues) | `bash .ci/run` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | well inside 120 minutes | 48.5 minutes on 2026-12-19, at the state before the scheduler redesign was merged, with `make formal` stopping early on 55 s | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 16.3 minutes on 2026-12-19 (230 passed, 0 failed, 2 known issues), before `make formal` was added back; not rerun with it | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | well inside 120 minutes | 48.5 minutes on 2026-12-19, at the state before the scheduler redesign was merged, with `make formal` stopping early on 55 s; `make formal` alone now takes 7 to 9.5 minutes on 2 cores, and the whole run was not repeated | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here, and it was not run again after the scheduler redesign.
@@ -119,10 +118,9 @@ that was running other builds and a layout at the same time.
 | p99 read latency at half load with hot refresh is 21% above refresh off, and 34% at 0.4 load (refresh_spread). | This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. |
 | After a block reset the refresh credits restart at zero. | The DRAM is not reset, so refreshes it was owed before the reset and the 1,024 recovery cycles are not paid back, and a bank can pass its postponement allowance across a reset. |
 | With a tick period under 8 x tRFCpb more forced REFabs occur. | The two shared refresh timers allow two REFpbs in flight per PC. |
-| In the top-level benches the migration properties watch one line from its copy read on, and in most tests it takes only a few host writes. | Only top_mig_pointer_sweep aims writes at it (97 of the 121 checked writes after a copy in the large-build migration tests). The checks of writes before the copy never apply there. A planted fault that sent writes to a finished bucket to its old slot until the swap was caught by the read checks and the map checker, but not by these properties. |
-| The formal scheduler tasks fail (listed in `dv/known_failures.txt`). | Their harness and property checker still read the raw timing registers, which the redesigned scheduler no longer takes, so the checker is also left out of `rtl/hbc_chk.f`. |
-| Formal depth is short of some cases. | The migration proof (depth 10) ends before the first copy, which needs about 70 cycles. The scheduler depth of 12 reaches no reopen of a bank and no tWTR_L case. These run in simulation only. |
-| `make formal` fails, so it is not in CI. | The scheduler tasks fail to elaborate (above). |
+| Formal depth is short of some cases. | The migration proof (depth 10) ends before the first copy, which needs about 70 cycles. The scheduler proofs are bounded: timing, recovery and refresh allowance at depth 36 (one pair of ticks), issue, address and same-line order at depth 16, the internal invariants at depth 18, and the scheduler is proved with 4 banks, not 16. The oldest request's service bound (88 cycles at the formal timings) is beyond every depth and is checked in simulation only. |
+| The refresh allowance needs a forced refresh to fit in half of REF_TREFI, which the interface specification does not state. | A formal run of the scheduler harness with every timing value free in a small range found that at REF_TREFI 32 with tWR 3 and tRP 4 a bank owes one refresh over its postponement limit for a cycle, because the forced REFab comes one cycle after the next hot tick. Only the lower limit of 32 is specified. At the shipped values the hot period (780 cycles) is far above the time of a forced refresh. `make formal` uses fixed timing values that fit. |
+| In the top-level benches each migration property instance watches one line. | One instance watches the first line the engine copies, from its copy read on, and takes few host writes in most tests. The other watches device line 0 from reset, and only top_mig_first_line_hammer aims traffic at it. A fault that misplaces writes to other lines is caught by the read checks and the map checker alone. |
 | Mutant row 6 is waived. | It reads past the end of a two-entry vector. Verilator reads entry 0 there, so no simulation can differ, and the standard reads X, so eqy cannot prove it equal. |
 | The mutant draw samples the redesigned scheduler poorly. | The recorded random source (`yes 7331`) repeats every five bytes, so the shuffle is far from uniform. Seven rows fall in `hbc_pc_sched_timing.sv` and none in `hbc_pc_sched.sv`, `hbc_refresh.sv` or `hbc_sched_derive.sv`. |
 | The address map bench never chooses the staging table on the migration engine's request. | It builds the host pipeline only (`MIGRATION` 0), so the engine's choice is tested at the top level alone. |
