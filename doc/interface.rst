@@ -706,6 +706,11 @@ not all refreshed together:
 * A PC has two refresh timers, so at most two of its banks are inside tRFCpb at once. With the
   credits, no more than 2 + ceil(tRFCpb / P) are, whichever bound is lower.
 
+The postponement limit holds only while a forced refresh ends before the next tick. REF_TREFI / 2
+must therefore exceed the time from a tick to the REFab of the forced refresh it starts (the wait
+for every open bank to reach its precharge, then tRP). At the reset values that time is tens of
+cycles against a hot period of 780.
+
 PREA and REFab of a forced refresh ignore the pace. Where the tick period is below 8 x tRFCpb, two
 timers cannot serve 16 REFpbs per tick, and the forced REFab keeps every bank inside its
 postponement limit.
