@@ -17,7 +17,7 @@ COMMON   := $(ROOT)/dv/common
 SOURCES  := $(ROOT)/dv/top/bench.cpp $(ROOT)/dv/top/tests.cpp $(ROOT)/dv/top/review_tests.cpp $(COMMON)/tlm.cpp $(COMMON)/axi_burst.cpp \
             $(COMMON)/axi_agent.cpp $(COMMON)/hbm_model.cpp $(COMMON)/coverage_dump.cpp
 HEADERS  := $(wildcard $(ROOT)/dv/top/*.h $(COMMON)/*.h)
-RTL      := $(shell sed 's|^|$(ROOT)/|' $(FLIST) 2>/dev/null | grep '\.sv$$')
+RTL      := $(shell sed 's|^|$(ROOT)/|' $(FLIST) 2>/dev/null | grep '\.s\?v$$')
 CHECKERS := $(shell sed 's|^|$(ROOT)/|' $(CHKLIST) 2>/dev/null | grep '\.sv$$')
 
 ifeq ($(BUILD),small)
@@ -33,6 +33,15 @@ BLOCKS             := hbc_pc_sched hbc_data_lane
 BLOCK_hbc_pc_sched  := %/hbc_pc_sched_chk.sv %/hbc_pc_sched_cov.sv %/hbc_pc_sched_timing_chk.sv \
                        %/hbc_refresh_chk.sv %/hbc_refresh_cov.sv %/hbc_age_matrix_chk.sv
 BLOCK_hbc_data_lane := %/hbc_data_lane_chk.sv %/hbc_data_lane_cov.sv
+
+# GATE-LEVEL BUILD
+# With GATE=1 the file list holds a gate-level model of hbc_top, verilated whole and without the
+# block libraries or the bound checkers, whose modules are gone from a flat netlist.
+ifeq ($(GATE),1)
+BLOCKS   :=
+CHECKERS :=
+endif
+
 TOP_RTL       := $(filter-out $(foreach block,$(BLOCKS),%/$(block).sv),$(RTL))
 TOP_CHECKERS  := $(filter-out $(foreach block,$(BLOCKS),$(BLOCK_$(block))),$(CHECKERS))
 WRAPPERS      := $(foreach block,$(BLOCKS),$(OUT)/$(block)/$(block).sv)
@@ -44,7 +53,16 @@ CXXOPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 $(if $(CCACHE),OBJCACHE=$(CCA
 
 COVFLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
 VCOMMON  := -Wall -Wno-fatal --assert --x-assign unique --x-initial unique $(COVFLAGS) $(WAIVERS)
-VFLAGS   := --cc --exe $(VCOMMON) --top-module hbc_top --output-split 20000 -Mdir $(OUT) -o hbc_top_tb \
+VSPLIT   := --output-split 20000
+
+# Short functions keep each compile job of a gate-level model near 1 GB. Initial edge triggers
+# let a reset held from time zero clear the flops whose gated clock does not run.
+ifeq ($(GATE),1)
+VCOMMON  := -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique --x-initial-edge
+VSPLIT   := --output-split 20000 --output-split-cfuncs 2000
+endif
+
+VFLAGS   := --cc --exe $(VCOMMON) --top-module hbc_top $(VSPLIT) -Mdir $(OUT) -o hbc_top_tb \
             -DHBC_COV_TOP=hbc_top -CFLAGS "-std=c++17 $(BUILD_DEFINE) -I$(COMMON) -I$(ROOT)/dv/top"
 
 .PHONY: build selftest run list clean

@@ -28,6 +28,9 @@ by hand:
 build/top/large/hbc_top_tb +test=random_traffic +seed=11 [+long]
 ```
 
+With `GATE=1` the file list (`FLIST`) names a gate-level model of `hbc_top` instead of the RTL,
+and the block libraries and bound checkers are left out. `make gate` builds it this way.
+
 ## What the harness does
 
 - Reset is asserted for 8 cycles, then PHY-ready rises per stack a few cycles apart. Random
