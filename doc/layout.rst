@@ -90,18 +90,61 @@ with it.
 Gate-level simulation
 ---------------------
 
-``make gate`` synthesizes ``hbc_top`` of the small build with Yosys and its slang frontend, mapped to
-the ASAP7 RVT cells. Every RAM wrapper instance is kept as a black box, and simulation puts the
-behavioural wrapper behind each one. The netlist is then run twice:
+``make gate`` synthesizes ``hbc_top`` of the small build flat with Yosys and its slang frontend,
+mapped to the ASAP7 RVT cells (``syn/gate_synth.sh``). The clock-gate wrapper takes its synthesis
+view (``HBC_ICG_CELL``), as in layout, so the netlist holds the integrated clock gates. Every RAM
+wrapper instance is kept as a black box, and simulation puts the behavioural wrapper behind each
+one. The netlist then goes through four checks, and the target fails on a missing output file or
+pass line of any of them:
 
-- In Icarus with the platform's cell models (``*RVT*.v`` and ``empty.v``), from unknown state.
-  The testbench (``dv/gate/hbc_gate_reset_tb.sv``) holds every input idle, asserts reset and then
-  releases it. It fails on any unknown value on the valid, ready, command and interrupt outputs
-  in reset or in the 200 cycles after it.
-- In the top-level C++ testbench (``dv/top``), built by Verilator from the netlist flattened over
-  the Liberty functions of its cells, because Verilator does not take the UDP tables of the cell
-  models. It runs one test (``one_pc_single`` by default, ``GATE_TEST`` and ``GATE_SEED`` select
-  another) with the bound checkers left out, since the modules they bind to are flattened away.
+- Cell models. Verilator does not take the UDP tables of the platform's cell models, so
+  ``syn/gate_model.py`` writes a model of the netlist in which every cell instance is replaced by
+  its Liberty function. Each output becomes one assignment, each flop one process on its clock
+  edge and its asynchronous clear or preset, and the clock gate's state table a latch that is open
+  while the clock is low. The same script writes a bench that sets each cell, with the pins the
+  netlist ties, against the platform's model in Icarus. A combinational cell sees every input
+  value, and a flop or clock gate 4,000 single input changes.
+- Small netlists. ``hbc_refresh_tick`` and a 4-bit ``hbc_gated_reg`` with reset are synthesized
+  by the same script, modelled the same way and run in Verilator against their RTL, with random
+  inputs and resets asserted in either clock phase (``dv/gate/hbc_gate_tick_tb.sv`` and
+  ``hbc_gate_gated_reg_tb.sv``).
+- One top-level test in the C++ testbench (``dv/top`` with ``GATE=1``), built by Verilator from the
+  cell model. The block libraries and the bound checkers are left out, since their modules are
+  flattened away. The test is ``one_pc_single`` by default, and ``GATE_TEST`` and ``GATE_SEED``
+  select another.
+- Reset from unknown state, in Icarus with the platform's cell models (``*RVT*.v`` and
+  ``empty.v``). The testbench (``dv/gate/hbc_gate_reset_tb.sv``) holds every input idle, asserts
+  reset and then releases it. It fails on any unknown value on the valid, ready, command and
+  interrupt outputs in reset or in the 200 cycles after it.
+
+The model is generated in the build folder and is not kept in the repository. It is two-valued
+and zero-delay, so X propagation is checked by the Icarus run only. In the Verilator runs every
+flop starts from a random value drawn from the seed, as in the RTL runs.
+
+Every Verilator build of a model takes ``--x-initial-edge``. The flop processes are edge
+triggered, and a reset that is already low at time zero gives them no edge. A flop behind a clock
+gate that stays closed through reset would then keep its random start value. The option fires the
+edges that a four-valued simulator sees as its signals leave X, and the gated register bench
+fails without it.
+
+A flop whose netlist drives both its clear and its preset is refused by the model generator. Edge
+events cannot give the state when one of the two is released while the other is held, and every
+asynchronous flop of the small build has one of them tied off.
+
+Icarus spends several kilobytes on each cell instance, and the netlist with the platform's models
+as they are took 6.6 GB to compile, more than the machine had free beside a layout. The reset run
+therefore takes a copy of the models without their timing sections, which Icarus ignores without
+``-gspecify``, and ``syn/gate_flatten.py`` replaces every combinational cell by the gates of its
+platform model. The flops and clock gates stay instances. Icarus joins each gate pin to its net by
+a walk along the net, so with the flops flattened the compile stalled on the clock net. The cell
+check is run on the copy as well, and the tick generator's netlist, flattened the same way, is run
+against its RTL in Icarus before the reset run.
+
+We first verilated the netlist flattened over the Liberty cells by Yosys. That breaks every cell
+into two-input gates with long hierarchical names, and took 21 minutes and 7.6 GB before the C++
+compile. Verilator reading the cell instances directly spends about 20 kB per instance in its
+inliner (1.6 GB for the 74,028 cells of ``hbc_ingress``), so the small build would need over 11 GB.
+The expanded model takes about 4 GB.
 
 Results
 -------
@@ -192,7 +235,8 @@ and 7 placement buffers, and 664 ps of slack. After global routing the worst set
 both corners is still +582 ps, so the loop is not expected to need another pipeline stage. This
 holds only once detailed routing and the final extraction confirm it.
 
-The gate-level figures of ``make gate`` are these.
+The gate-level figures of ``make gate`` are these. They were taken with three compile jobs on a
+machine that was running a layout and other builds at the same time.
 
 .. list-table::
    :header-rows: 1
@@ -200,11 +244,24 @@ The gate-level figures of ``make gate`` are these.
    * - step
      - result
    * - synthesis of ``hbc_top``, small build
-     - 536,126 cells (82,952 um²), RAM wrappers excluded, 58 minutes wall and 4.8 GB peak
-   * - Icarus compile of the netlist and cell models
-     - 16 minutes, then 15 minutes to run 208 cycles
+     - 527,007 cells (82,691 um²) with 384 clock gates, RAM wrappers excluded, 17 minutes wall and
+       2.2 GB peak
+   * - cell models against the platform's models
+     - pass, 43 cells in 46 tie variants, 24,721 compared outputs, with and without the timing
+       sections
+   * - ``hbc_refresh_tick`` netlist against its RTL
+     - pass, 200,000 cycles with 214 resets and 2,279 ticks
+   * - ``hbc_gated_reg`` netlist against its RTL
+     - pass, 100,000 cycles with 223 resets and 23,600 writes, and fails without
+       ``--x-initial-edge``
+   * - Icarus compile of the flattened netlist, then the reset run
+     - 1.9 minutes and 4.3 GB, then 1.2 minutes and 1.4 GB to run 208 cycles
    * - reset from unknown state
      - pass, every checked output known in reset and for 200 idle cycles after it
-   * - Verilator on the flattened netlist
-     - 21 minutes and 7.6 GB to verilate (262 MB of C++ in 223 files), compile and
-       ``one_pc_single`` not finished
+   * - Verilator build of the top-level testbench on the cell model
+     - 15 minutes wall and 4.0 GB peak, of which verilating took 8 minutes and 4.0 GB (209 MB of
+       C++ in 331 files)
+   * - ``one_pc_single`` on the netlist
+     - pass, 1,307 cycles in 1.6 to 5.6 s
+   * - the other 22 small-build runs of the top-level test list on the netlist, by hand
+     - 22 of 22 pass, the longest (``bursts_directed``, 72,381 cycles) in 4 minutes

@@ -71,7 +71,7 @@ The test command is `make test`. CI runs `bash .ci/run`, which installs what it 
 | `make synth-pc` | one PC scheduler with its refresh slice, large build, synthesized for ASAP7 and timed at 400 MHz |
 | `make synth` | the full large build synthesized for ASAP7 and timed at 400 MHz |
 | `make pnr UNIT=<unit>` | one unit through the OpenROAD flow on ASAP7 at 400 MHz, WC and BC corners (`make pnr-report` summarizes every layout) |
-| `make gate` | synthesizes the small build, checks from X in Icarus that it leaves reset with every control output known, then runs one top-level test on the netlist |
+| `make gate` | synthesizes the small build, checks its cell models against the platform's, checks from X in Icarus that it leaves reset with every control output known, then runs one top-level test on the netlist in Verilator |
 | `make model` | the Murphi models of the migration protocol (installs `rumur`) |
 
 ## Measured results
@@ -97,7 +97,8 @@ counted.
 | mutants killed, equivalent or waived (at most 2) | 30 of 30 | 24 of 30 on the RTL before the scheduler redesign, 6 open (listed) | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | after global route: 49,108 cells and 9 macros, setup +582 ps, hold +26 ps; detailed routing not finished (listed) | `make pnr UNIT=ingress_rd` |
-| small build from X in Icarus, control outputs known after reset | every one | met (536,126 cells) | `make gate` |
+| small build from X in Icarus, control outputs known after reset | every one | met (527,007 cells with clock gates) | `make gate` |
+| small build netlist, one top-level test | passes | one_pc_single passes on the 527,007-cell netlist with its clock gates (1,307 cycles in under 4 s, after a 15-minute, 4.0 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 2.03 million, before the scheduler redesign and the ingress exit check | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +514 ps, before the same changes | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 16.3 minutes on 2026-12-19 (230 passed, 0 failed, 2 known issues) | `bash .ci/run` |
@@ -124,7 +125,7 @@ that was running other builds and a layout at the same time.
 | Formal depth is short of some cases. | The migration proof (depth 10) ends before the first copy, which needs about 70 cycles. The scheduler depth of 12 reaches no reopen of a bank and no tWTR_L case. These run in simulation only. |
 | `make formal` fails, so it is not in CI, and `make mutants` fails and is not in CI either. | The lines were drawn before the scheduler redesign, so three rows name lines the current RTL no longer holds. Rows 17 and 28 survive and need new tests (a staging lookup in the map bench, a REGION_STACK read-back per region), and rows 7, 20, 23 and 29 have no finished eqy proof. |
 | The ingress read path layout has not finished detailed routing, and no other unit besides the tick generator is laid out. | The layout ran in the background of the work and did not finish. The PC scheduler, the address map variants, the rebalancer, the migration engine and a data lane are still to be laid out, and CTS through the scheduler's clock gates and hold at BC are not checked. |
-| The netlist's top-level test has not run. | Verilating the 536,126-cell small build took 21 minutes and 7.6 GB, and its C++ compile did not finish. |
+| The gate-level run in Verilator is two-valued. | Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run. |
 | No top-level test reaches the address map's re-read of a waiting request at a table swap. | Only the address-map unit bench (mig_*_map_swap) catches its removal. |
 | The placement of a line in flight when its region is disabled and its table rewritten is not specified. | The line completes normally and is placed by the new table. |
 | The extent-write fence bound of 8 access cycles is measured for one idle PC only. | No test loads the PC queues while software writes an extent. |
