@@ -183,6 +183,16 @@ Each unit is laid out at the size of the build named in the table.
      - BC hold
      - DRC
      - unrouted
+   * - ``hbc_ingress_rd``
+     - 51,641
+     - 9
+     - 9,138
+     - +381.3
+     - +82.4
+     - +1,140.5
+     - +14.2
+     - 0
+     - 0
    * - ``hbc_refresh_tick``
      - 334
      - 0
@@ -194,46 +204,16 @@ Each unit is laid out at the size of the build named in the table.
      - 0
      - 0
 
-The layout of ``hbc_ingress_rd`` had not finished detailed routing when these figures were taken.
-Its stage reports give the following, with the worst slack taken over both corners.
+The ingress read path took 2 hours 21 minutes with 5 threads on a machine that was running other
+builds, 98 minutes of it in detailed routing, which needed 17.7 GB. The router started from 17,664
+violations and ended with none, and no antenna violation is left.
 
-.. list-table::
-   :header-rows: 1
-
-   * - stage
-     - standard cells
-     - worst setup slack
-     - worst hold slack
-   * - synthesis
-     - 40,520 and 9 macros, 8,231 um²
-     - not timed
-     - not timed
-   * - floorplan
-     - 45,671
-     - +1,125 ps
-     - +2.4 ps
-   * - global placement
-     - 48,314
-     - +661 ps
-     - +5.0 ps
-   * - clock tree
-     - 49,102
-     - +664 ps
-     - +5.8 ps
-   * - global route
-     - 49,108, 8,864 um² with the macros
-     - +582 ps
-     - +26.1 ps
-
-Global routing cleared its overflow and left no antenna violation. Detailed routing, the DRC
-count and the final extraction are still to come for this unit.
-
-The worst setup path after the clock tree is the tracker's R selection loop at the slow corner.
-It starts at ``succ_q[2]`` and ends at ``succ_q[4]``, through the successor decode, the ready
-vector, the rotating first-ready pick and the 128-way merge of ``next_q``. It has 20 logic cells
-and 7 placement buffers, and 664 ps of slack. After global routing the worst setup slack over
-both corners is still +582 ps, so the loop is not expected to need another pipeline stage. This
-holds only once detailed routing and the final extraction confirm it.
+The worst setup path at the slow corner runs from the splitter's burst register to the
+``line_exit`` output, against its 500 ps output delay. The tracker's R selection paths are next,
+from ``succ_q`` to ``s2_id_q`` with +512.9 ps and from ``succ_q`` back to ``succ_q`` with +530.4 ps,
+after detailed routing and extraction. The selection loop therefore meets 400 MHz at the full 128
+entries as it is, and the tracker is not pipelined further. Hold is tightest at the fast corner
+(+14.2 ps).
 
 The gate-level figures of ``make gate`` are these. They were taken with three compile jobs on a
 machine that was running a layout and other builds at the same time.

@@ -95,7 +95,7 @@ counted.
 | formal tasks | every one proved | 11 of 11 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, isolation at 16, read tracker at 12 and 13, migration at 10), every cover reached; 9 min 23 s on 2 cores shared with other jobs (6 min 50 s in an earlier run) | `make formal` |
 | mutants killed, equivalent or waived (at most 2) | 30 of 30 | 30 of 30 on the current RTL: 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
-| ingress read path, 128-entry tracker, laid out | as above | after global route: 49,108 cells and 9 macros, setup +582 ps, hold +26 ps; detailed routing not finished (listed) | `make pnr UNIT=ingress_rd` |
+| ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps | `make pnr UNIT=ingress_rd` |
 | small build from X in Icarus, control outputs known after reset | every one | met (527,007 cells with clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 527,007-cell netlist with its clock gates (1,307 cycles in under 4 s, after a 15-minute, 4.0 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 2.03 million, before the scheduler redesign and the ingress exit check | `make synth` |
@@ -125,7 +125,7 @@ that was running other builds and a layout at the same time.
 | Mutant row 6 is waived. | It reads past the end of a two-entry vector. Verilator reads entry 0 there, so no simulation can differ, and the standard reads X, so eqy cannot prove it equal. |
 | The mutant draw samples the redesigned scheduler poorly. | The recorded random source (`yes 7331`) repeats every five bytes, so the shuffle is far from uniform. Seven rows fall in `hbc_pc_sched_timing.sv` and none in `hbc_pc_sched.sv`, `hbc_refresh.sv` or `hbc_sched_derive.sv`. |
 | The address map bench never chooses the staging table on the migration engine's request. | It builds the host pipeline only (`MIGRATION` 0), so the engine's choice is tested at the top level alone. |
-| The ingress read path layout has not finished detailed routing, and no other unit besides the tick generator is laid out. | The layout ran in the background of the work and did not finish. The PC scheduler, the address map variants, the rebalancer, the migration engine and a data lane are still to be laid out, and CTS through the scheduler's clock gates and hold at BC are not checked. |
+| Only the ingress read path and the refresh tick generator are laid out. | Each layout of this size takes hours here (the read path took 2 hours 21 minutes and 17.7 GB in detailed routing). The PC scheduler, the address map variants, the rebalancer, the migration engine and a data lane are still to be laid out, so CTS through the scheduler's clock gates and its hold at BC are not checked. |
 | The gate-level run in Verilator is two-valued. | Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run. |
 | No top-level test reaches the address map's re-read of a waiting request at a table swap. | Only the address-map unit bench (mig_*_map_swap) catches its removal. |
 | The placement of a line in flight when its region is disabled and its table rewritten is not specified. | The line completes normally and is placed by the new table. |
