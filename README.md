@@ -125,7 +125,7 @@ that was running other builds and a layout at the same time.
 | Mutant row 6 is waived. | It reads past the end of a two-entry vector. Verilator reads entry 0 there, so no simulation can differ, and the standard reads X, so eqy cannot prove it equal. |
 | The mutant draw samples the redesigned scheduler poorly. | The recorded random source (`yes 7331`) repeats every five bytes, so the shuffle is far from uniform. Seven rows fall in `hbc_pc_sched_timing.sv` and none in `hbc_pc_sched.sv`, `hbc_refresh.sv` or `hbc_sched_derive.sv`. |
 | The address map bench never chooses the staging table on the migration engine's request. | It builds the host pipeline only (`MIGRATION` 0), so the engine's choice is tested at the top level alone. |
-| Only the ingress read path and the refresh tick generator are laid out. | Each layout of this size takes hours here (the read path took 2 hours 21 minutes and 17.7 GB in detailed routing). The PC scheduler, the address map variants, the rebalancer, the migration engine and a data lane are still to be laid out, so CTS through the scheduler's clock gates and its hold at BC are not checked. |
+| Only the ingress read path and the refresh tick generator are laid out. | Each layout of this size takes hours here (the read path took 2 hours 21 minutes, and its detailed routing 17.7 GB). The PC scheduler, the address map variants, the rebalancer, the migration engine and a data lane are still to be laid out, so CTS through the scheduler's clock gates and its hold at BC are not checked. |
 | The gate-level run in Verilator is two-valued. | Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run. |
 | No top-level test reaches the address map's re-read of a waiting request at a table swap. | Only the address-map unit bench (mig_*_map_swap) catches its removal. |
 | The placement of a line in flight when its region is disabled and its table rewritten is not specified. | The line completes normally and is placed by the new table. |
