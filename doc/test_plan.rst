@@ -352,8 +352,8 @@ the unit when its internals change.
 Results
 -------
 
-A run of ``bash .ci/run`` on a clean clone with eight jobs, after the scheduler redesign, gave the
-following with no exclusion.
+A run of ``bash .ci/run`` on a clean clone with two cores (``taskset -c 0,1``) gave the following
+with no exclusion.
 
 .. list-table::
    :header-rows: 1
@@ -366,15 +366,14 @@ following with no exclusion.
      - 531 of 535 (99.3%)
    * - branch points of ``rtl/``
      - 90% or more
-     - 724 of 730 (99.2%)
+     - 726 of 730 (99.5%)
    * - cover points hit
      - every one
-     - 54 of 54
+     - 58 of 58
 
 Every design unit is at 100% except three. ``hbc_sched_derive`` misses 2 of its 24 branch points.
 
-* hbc_migrate (50 of 51 lines, 67 of 68 branches). The ``default`` arm of the phase case and the
-  swap of a region that was disabled during its migration are never run.
-* hbc_rebalancer (28 of 31 lines, 55 of 58 branches). A search that finds no region, the aborts of a
-  region visit, the move count clipped to the free slots and the ``default`` arm of its state case
-  are never run.
+* hbc_migrate (50 of 51 lines, 67 of 68 branches). The ``default`` arm of the phase case is never
+  run.
+* hbc_rebalancer (28 of 31 lines, 57 of 58 branches). The two aborts of a region visit and the
+  ``default`` arm of its state case are never run.

@@ -90,8 +90,8 @@ counted.
 | host bandwidth lost while that migration runs | reported | R 0.006 beats per cycle summed over the four ports (0.2%), W none (-0.011, within run-to-run noise) | `make test` (top_mig_rate_cap) |
 | PC scheduler with refresh slice, cells | under 6,000 | 8,937 (missed, listed) | `make synth-pc` |
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +742.9 ps | `make synth-pc` |
-| line and branch coverage of `rtl/` | 90% or more | 531 of 535 line points (99.3%), 724 of 730 branch points (99.2%) | `make coverage` |
-| cover points hit | every one | 54 of 54 | `make coverage` |
+| line and branch coverage of `rtl/` | 90% or more | 531 of 535 line points (99.3%), 726 of 730 branch points (99.5%) | `make coverage` |
+| cover points hit | every one | 58 of 58 | `make coverage` |
 | formal tasks | every one proved | 11 of 11 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, isolation at 16, read tracker at 12 and 13, migration at 10), every cover reached; 9 min 23 s on 2 cores shared with other jobs (6 min 50 s in an earlier run) | `make formal` |
 | mutants killed, equivalent or waived (at most 2) | 30 of 30 | 30 of 30 on the current RTL: 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
