@@ -92,16 +92,16 @@ counted.
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +742.9 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 531 of 535 line points (99.3%), 726 of 730 branch points (99.5%) | `make coverage` |
 | cover points hit | every one | 58 of 58 | `make coverage` |
-| formal tasks | every one proved | 11 of 11 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, isolation at 16, read tracker at 12 and 13, migration at 10), every cover reached; 9 min 23 s on 2 cores shared with other jobs (6 min 50 s in an earlier run) | `make formal` |
-| mutants killed, equivalent or waived (at most 2) | 30 of 30 | 30 of 30 on the current RTL: 25 killed, 4 proved equivalent, 1 waived | `make mutants` |
+| formal tasks | every one proved | 11 of 11 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, isolation at 16, read tracker at 12 and 13, migration at 10), every cover reached; 446 s on 2 cores in the CI run below | `make formal` |
+| mutants killed, equivalent or waived (at most 2) | 30 of 30 | 30 of 30 on the current RTL: 25 killed, 4 proved equivalent, 1 waived; 402 s on 2 cores in the CI run below | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps | `make pnr UNIT=ingress_rd` |
 | small build from X in Icarus, control outputs known after reset | every one | met (527,007 cells with clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 527,007-cell netlist with its clock gates (1,307 cycles in under 4 s, after a 15-minute, 4.0 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 2.03 million, before the scheduler redesign and the ingress exit check | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +514 ps, before the same changes | `make synth` |
-| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 16.3 minutes on 2026-12-19 (230 passed, 0 failed, 2 known issues), before `make formal` was added back; not rerun with it | `bash .ci/run` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | well inside 120 minutes | 48.5 minutes on 2026-12-19, at the state before the scheduler redesign was merged, with `make formal` stopping early on 55 s; `make formal` alone now takes 7 to 9.5 minutes on 2 cores, and the whole run was not repeated | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 16.3 minutes before `make formal` and `make mutants` were added (230 passed, 0 failed); not yet rerun with them | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | well inside 120 minutes | 56.1 minutes on 2026-12-19 with lint, elab, test, coverage, formal and mutants (274 passed, 0 failed), of which make test 35.4 minutes | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here, and it was not run again after the scheduler redesign.
