@@ -120,7 +120,7 @@ that was running other builds and a layout at the same time.
 | After a block reset the refresh credits restart at zero. | The DRAM is not reset, so refreshes it was owed before the reset and the 1,024 recovery cycles are not paid back, and a bank can pass its postponement allowance across a reset. |
 | With a tick period under 8 x tRFCpb more forced REFabs occur. | The two shared refresh timers allow two REFpbs in flight per PC. |
 | Formal depth is short of some cases. | The migration proof (depth 10) ends before the first copy, which needs about 70 cycles. The scheduler proofs are bounded: timing, recovery and refresh allowance at depth 36 (one pair of ticks), issue, address and same-line order at depth 16, the internal invariants at depth 18, and the scheduler is proved with 4 banks, not 16. The oldest request's service bound (88 cycles at the formal timings) is beyond every depth and is checked in simulation only. |
-| The refresh allowance needs a forced refresh to fit in half of REF_TREFI, which the interface specification does not state. | A formal run of the scheduler harness with every timing value free in a small range found that at REF_TREFI 32 with tWR 3 and tRP 4 a bank owes one refresh over its postponement limit for a cycle, because the forced REFab comes one cycle after the next hot tick. Only the lower limit of 32 is specified. At the shipped values the hot period (780 cycles) is far above the time of a forced refresh. `make formal` uses fixed timing values that fit. |
+| The postponement limit holds only if a forced refresh ends within one hot tick period (REF_TREFI / 2). | A formal run with every timing value free in a small range found that at REF_TREFI 32 with tWR 3 and tRP 4 a bank owes one refresh over its limit for a cycle, because the forced REFab comes one cycle after the next hot tick. The interface specification states the rule but gives no formula in cycles, and the block does not check it. At the reset values the hot period (780 cycles) is far above the time of a forced refresh, and `make formal` uses fixed values that fit. |
 | In the top-level benches each migration property instance watches one line. | One instance watches the first line the engine copies, from its copy read on, and takes few host writes in most tests. The other watches device line 0 from reset, and only top_mig_first_line_hammer aims traffic at it. A fault that misplaces writes to other lines is caught by the read checks and the map checker alone. |
 | Mutant row 6 is waived. | It reads past the end of a two-entry vector. Verilator reads entry 0 there, so no simulation can differ, and the standard reads X, so eqy cannot prove it equal. |
 | The mutant draw samples the redesigned scheduler poorly. | The recorded random source (`yes 7331`) repeats every five bytes, so the shuffle is far from uniform. Seven rows fall in `hbc_pc_sched_timing.sv` and none in `hbc_pc_sched.sv`, `hbc_refresh.sv` or `hbc_sched_derive.sv`. |
@@ -129,7 +129,8 @@ that was running other builds and a layout at the same time.
 | The gate-level run in Verilator is two-valued. | Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run. |
 | No top-level test reaches the address map's re-read of a waiting request at a table swap. | Only the address-map unit bench (mig_*_map_swap) catches its removal. |
 | The placement of a line in flight when its region is disabled and its table rewritten is not specified. | The line completes normally and is placed by the new table. |
-| The extent-write fence bound of 8 access cycles is measured for one idle PC only. | No test loads the PC queues while software writes an extent. |
+| An EXTENT or OWNER write has no bound on its PREADY wait once PC queues are loaded, and waits as long as a PHY is down if a line in flight targets a full queue. | The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 9 cycles in the large build. APB allows the wait, but a bus watchdog could fire on it. |
+| A burst that is both malformed and aimed at another host's extent is logged as a protocol error only. | The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe. |
 | The ingress read tracker's oldest-first R pick is approximate. | The pick rotates from just past the youngest entry, so an old entry that the allocator skipped can lose to a younger one. |
 | Under a nearly full write pool, a PC in write mode drains all its writes once it has entered write mode. | It leaves write mode only after 15 cycles with no write able to go. |
 | When a row group's root leaves and a later PRE closes that bank, the former members precharge and reopen the same row in turn. | This costs bandwidth only. |
