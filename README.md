@@ -100,7 +100,7 @@ counted.
 | small build netlist, one top-level test | passes | one_pc_single passes on the 527,007-cell netlist with its clock gates (1,307 cycles in under 4 s, after a 15-minute, 4.0 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 2.03 million, before the scheduler redesign and the ingress exit check | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +514 ps, before the same changes | `make synth` |
-| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 16.3 minutes before `make formal` and `make mutants` were added (230 passed, 0 failed); not yet rerun with them | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes on 2026-12-19 with lint, elab, test, coverage, formal and mutants (274 passed, 0 failed), of which make test 13.7 minutes | `bash .ci/run` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | well inside 120 minutes | 56.1 minutes on 2026-12-19 with lint, elab, test, coverage, formal and mutants (274 passed, 0 failed), of which make test 35.4 minutes | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
