@@ -108,8 +108,8 @@ flattened design did not fit in memory here, and it was not run again after the 
 `syn/synth_unit.sh` on `hbc_ingress` alone with the exit check gives 98,994 cells and +1,135 ps.
 Paths between units are covered by the 20% input and output delay budget at every unit boundary,
 and the top level adds no logic between units. The perf and migration figures are printed in
-`build/test_logs/top_large.log` and `top_mig_large.log`. The CI times were measured on a machine
-that was running other builds and a layout at the same time.
+`build/test_logs/top_large.log` and `top_mig_large.log`. The two-core CI run shared its cores with a layout
+and other builds for most of its time, and the eight-core run had the machine to itself.
 
 ## Known issues
 
