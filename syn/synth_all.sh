@@ -22,6 +22,8 @@ units=(
   "regs 1 hbc_regs"
   "rebalancer 1 hbc_rebalancer"
   "migrate 1 hbc_migrate"
+  "sched_derive 1 hbc_sched_derive"
+  "rst_sync 1 hbc_rst_sync"
 )
 
 printf '%s\n' "${units[@]}" | xargs -P "$jobs" -L 1 bash -c '
