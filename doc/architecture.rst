@@ -279,10 +279,11 @@ Scheduler area budget
 ---------------------
 
 The requirement is a large-build PC scheduler with its refresh slice under 6,000 cells after
-synthesis, and ``make synth-pc`` reports 11,641 for the present RTL. We plan the redesign against an
-allocation of 5,400 cells so that there is margin. Every feature stays: the 16-entry queue, the age
-matrix, row-hit-first two-stage selection with an age cap, shared bank and bank-group checks,
-read/write batching and the whole refresh slice, with REFpb pacing and reset recovery added.
+synthesis. The previous structure (the scheduler RTL of commit a6d9857) measured 11,641 cells in
+``make synth-pc``, and the structure described below was designed against an allocation of 5,400
+cells so that there is margin. Every feature was kept: the 16-entry queue, the age matrix,
+row-hit-first two-stage selection with an age cap, shared bank and bank-group checks, read/write
+batching and the whole refresh slice, with REFpb pacing and reset recovery added.
 
 Our calibrated estimate for the structure below is 7,804 cells with the cuts we adopted, and the
 built design measures 8,937 (``make synth-pc``), so the structure meets neither the allocation nor
@@ -293,12 +294,13 @@ the requirement. The reasons are at the end of this section. The "measured" colu
 boundary, and ablations also remove logic that the tied-off signal fed, so the split is approximate
 and the ablation of the age cap (38 cells) is within the noise of the mapping.
 
-Where the cells are today
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Previous structure
+~~~~~~~~~~~~~~~~~~
 
-Each unit was mapped alone with the mapping steps of ``syn/synth_unit.sh`` and one tie cell, as the
-flow uses. The same mapping gives 11,759 cells for the whole present scheduler, within 1% of
-``make synth-pc``, so we take prototype figures from it as flow figures.
+Each unit of the previous structure was mapped alone with the mapping steps of
+``syn/synth_unit.sh`` and one tie cell, as the flow uses. The same mapping gave 11,759 cells for the
+whole scheduler, within 1% of ``make synth-pc``, so we take prototype figures from it as flow
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -322,14 +324,14 @@ flow uses. The same mapping gives 11,759 cells for the whole present scheduler, 
 Budget
 ~~~~~~
 
-Flop counts are exact for the structure described below. Cells are estimates built from the
-calibration figures further down, checked line by line by a second mapping of the same prototypes,
-and the basis column says which ones. Where the two mappings differed we carry the higher figure.
-Two prototypes were also mapped whole. The queue and selection prototype (every line from queue
-storage to command registers, with the timing and refresh units as black boxes, and the scan-bank
-compare) maps to 5,470 cells, which is 632 more than its lines add up to. That difference is fan-out
-buffering and glue between the parts, and it is carried as its own line. The timing prototype maps
-to 2,232 cells.
+Flop counts are exact for the structure described below. The cell estimates are built from the
+calibration figures further down, most of which come from prototypes that are not kept in the
+repository. The figures marked measured in the basis column and in the cuts below were measured on
+those prototypes, so they too are estimates that cannot be rerun from the repository. Two prototypes
+were also mapped whole. The queue and selection prototype (every line from queue storage to command
+registers, with the timing and refresh units as black boxes, and the scan-bank compare) maps to
+5,470 cells, which is 632 more than its lines add up to. That difference is fan-out buffering and
+glue between the parts, and it is carried as its own line. The timing prototype maps to 2,232 cells.
 
 We adopted five cuts that keep every feature:
 
@@ -397,7 +399,7 @@ bandwidth and latency targets still hold once the rest is built.
    * - age matrix, one request vector
      - 120
      - 576
-     - hbc_age_matrix with NUM_REQ = 1 (559 and 576 in the two mappings)
+     - hbc_age_matrix with NUM_REQ = 1 (559 to 576, the higher carried)
      - 581, alone
    * - age cap
      - 32
@@ -593,8 +595,9 @@ each a 10-bit down-counter and a 4-bit bank, plus one bit that marks timer 0 as 
 Two timers cap the REFpbs in flight at two. Pacing keeps the slice below that at the test values
 (tRFCpb of 64 against a pace of 48 cycles while hot). If registers are set so that pacing asks for
 more, REFpb waits for a timer and the forced REFab keeps every bank inside its postponement limit.
-The thermal unit test (REF_TREFI of 600) is such a case, and it shows up to 72 REFabs in 40,000
-cycles where the previous design needed none.
+``sched_rand_thermal_f`` in ``dv/sched`` (REF_TREFI of 600, run by ``make test``) is such a case.
+It issues 12 REFabs in about 40,000 cycles in the large build and 69 in the small build, where the
+previous design needed none.
 
 Derived values
 ~~~~~~~~~~~~~~
@@ -701,9 +704,11 @@ with an ACT to an open bank, and ``sched_rand_reset_g`` with a REFpb to an open 
 Calibration
 ~~~~~~~~~~~
 
-Every figure was measured on a prototype with the mapping steps of ``syn/synth_unit.sh`` (speed
-script, 2,500 ps, one tie cell). The prototypes are not kept in the repository. The timing and the
-queue and selection prototypes were written for their cell counts and were not simulated.
+Every figure was measured with the mapping steps of ``syn/synth_unit.sh`` (speed script, 2,500 ps,
+one tie cell). The ``hbc_age_matrix`` rows are the module in ``rtl/prim``, and the previous
+``hbc_pc_sched`` is the RTL of commit a6d9857. Every other row is a prototype that is not kept in
+the repository, so its figure is an estimate from that prototype and cannot be rerun. The timing and
+the queue and selection prototypes were written for their cell counts and were not simulated.
 
 .. list-table::
    :header-rows: 1
@@ -774,7 +779,7 @@ queue and selection prototypes were written for their cell counts and were not s
    * - hbc_refresh with a clock gate per bank counter
      - 527
      -
-   * - present hbc_pc_sched, timing and refresh as black boxes
+   * - previous hbc_pc_sched, timing and refresh as black boxes
      - 7,507
      -
    * - queue and selection prototype of this structure, same black boxes
@@ -815,7 +820,7 @@ the following, because each cost more or dropped a feature:
 * dropping the line wait index
 * tag and row in a register-file macro, which meets the count but not the intent of the area target
 
-The riskiest line is the per-bank and shared timing. It is the largest and was measured only as a
-prototype that was not simulated. The row links carry the largest functional risk, because a wrong
-link sets a hit on the wrong row, and the checker property above must be in place before the queue is
-rebuilt.
+The per-bank and shared timing is the largest line. The row links carry the largest functional
+risk, because a wrong link sets a hit on the wrong row. ``a_hit_row_open`` and ``a_link_target``
+check them in the scheduler and top-level benches, and ``make formal`` checks both to depth 18
+(``formal_sched_internal``).

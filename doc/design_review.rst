@@ -59,7 +59,7 @@ covers the finding. Test names are those printed by ``make test`` unless a make 
      - One map pipeline per port carries one line per cycle, but the bandwidth target needs 0.9 reads and 0.45 writes per cycle, so reads top out at 0.67.
      - high
      - A read and a write map pipeline per port, each with its own table read port, and one more for migration.
-     - perf_full (R 0.918 to 0.927 beats per cycle per port)
+     - perf_full (R 0.914 to 0.930 beats per cycle per port)
    * - 10
      - In-order return FIFO drains from 16 lanes into 4 ports cap each port near 0.88 lines per cycle through head-of-line blocking.
      - high
@@ -69,17 +69,17 @@ covers the finding. Test names are those printed by ``make test`` unless a make 
      - A scheduler with per-bank open-row registers and per-entry age counters comes to about 7,000 cells against 6,000.
      - high
      - An open bit per bank, a new entry's row hit inferred from queued hit entries, and one age counter for the oldest entry.
-     - ``make synth-pc``: 11,641 cells, target missed, listed as a known issue
+     - ``make synth-pc``: 8,937 cells, target missed, listed as a known issue
    * - 12
      - Stage 2 held the lane's cross-PC round-robin and its grant fan-out, about 2.75 ns against 2.5 ns.
      - high
      - The lane arbitrates on registered stage-1 candidate flags and returns a registered grant that stage 2 only ANDs in.
-     - ``make synth-pc``: +418 ps at the slow corner. ``make synth``: every unit meets 400 MHz
+     - ``make synth-pc``: +742.9 ps at the slow corner. ``make synth`` has not been run again since the scheduler redesign
    * - 13
      - Under uniformly random reads the share that finds its bank refreshing equals the refresh duty (about 8% at the hot rate with HBM3-class tRFCpb), so at light load p99 rises by about 20% to 30%.
      - high
      - No scheduling order removes it. Refresh goes to idle banks, ready reads return oldest first, and the target is measured on the bandwidth workload it is paired with. The light-load figure is reported beside it, and a miss is listed as a known issue.
-     - perf_full (p99 0% above refresh off) and perf_half (+20%, listed as a known issue)
+     - perf_full (p99 2.8% above refresh off) and perf_half (21.4%, listed as a known issue)
 
 Later review cases
 ------------------

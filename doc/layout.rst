@@ -6,8 +6,11 @@ build is about two million cells, far past what the flow routes here in a few ho
 is placed and routed on its own at the size of the build it comes from. Paths between units are
 covered by the input and output delay budget that every unit carries at its ports.
 
-Every unit is built from one flow configuration (``syn/pnr/config.mk``) and one constraint file
-(``syn/pnr/constraint.sdc``). The unit, the build and any top-level parameters are make variables.
+Every unit is laid out by ``make pnr`` from one flow configuration (``syn/pnr/config.mk``) and one
+constraint file (``syn/pnr/constraint.sdc``). The unit, the build and any top-level parameters are
+make variables. The synthesis targets have their own files. ``make synth-pc`` uses
+``syn/pc_sched/config.mk`` and ``syn/pc_sched/constraint.sdc``, and ``make synth`` times each unit
+through ``syn/synth_unit.sh`` with ``syn/top/constraint.sdc``.
 
 Running
 -------
@@ -47,9 +50,11 @@ There is one clock (``core_clock`` on ``clk``) with a period of 2,500 ps. Every 
 other than the clock has a delay of 20% of the period (500 ps) against it, which leaves 60% of the
 period to a path that crosses one unit and reaches a register of the next.
 
-The constraint file has no timing exception. The reset input is timed like any other input. Inside
-``hbc_top`` it comes from the reset synchronizer, so its release is synchronous and the recovery and
-removal checks of every flop must hold.
+The layout constraint file has no timing exception. The reset input is timed like any other input.
+Inside ``hbc_top`` it comes from the reset synchronizer, so its release is synchronous and the
+recovery and removal checks of every flop must hold. The two synthesis constraint files have the
+same clock and port delays and one exception, a false path from ``rst_n``. The reset net is
+asynchronous and unbuffered before placement, so it is timed only in layout.
 
 Both corners are timed in every step from floorplan on, with the slow libraries (``WC``, SS at
 0.63 V and 100 C) and the fast ones (``BC``, FF at 0.77 V and 25 C).
@@ -143,8 +148,10 @@ against its RTL in Icarus before the reset run.
 We first verilated the netlist flattened over the Liberty cells by Yosys. That breaks every cell
 into two-input gates with long hierarchical names, and took 21 minutes and 7.6 GB before the C++
 compile. Verilator reading the cell instances directly spends about 20 kB per instance in its
-inliner (1.6 GB for the 74,028 cells of ``hbc_ingress``), so the small build would need over 11 GB.
-The expanded model takes about 4 GB.
+inliner (1.6 GB for ``hbc_ingress`` of the small build, which ``syn/gate_synth.sh`` maps to 74,028
+cells), so the small build would need over 11 GB. The 98,994 cells given for ``hbc_ingress``
+elsewhere are the large build through ``syn/synth_unit.sh``. Both counts are for the ingress RTL
+with the exit check (commit 0c9d1f4). The expanded model takes about 4 GB.
 
 Results
 -------
@@ -243,5 +250,6 @@ machine that was running a layout and other builds at the same time.
        C++ in 331 files)
    * - ``one_pc_single`` on the netlist
      - pass, 1,307 cycles in 1.6 to 5.6 s
-   * - the other 22 small-build runs of the top-level test list on the netlist, by hand
+   * - the 22 other small-build runs of the top-level test list as it stood then, on the same
+       netlist, each started by hand with ``GATE_TEST`` and not by ``make gate``
      - 22 of 22 pass, the longest (``bursts_directed``, 72,381 cycles) in 4 minutes
