@@ -253,80 +253,94 @@ Results
      - engine
      - depth
      - result
-     - time (s)
+     - 2 cores (s)
+     - 8 cores (s)
    * - ``formal_ingress_isolation``
      - ``read_isolation``, ``write_isolation``, ``read_handover``, ``write_handover``,
        ``fence_drained``
      - smtbmc, bitwuzla
      - bounded, 16
      - pass
-     - 269
+     - 140
+     - 125
    * - ``formal_ingress_iso_cover``
      - covers of the isolation task
      - smtbmc, yices
      - cover, 12
      - all three reached by step 10
-     - 32
+     - 28
+     - 27
    * - ``formal_ingress_rd_order``
      - every ingress read property, with the line marker
      - smtbmc, yices
      - bounded, 13
      - pass
-     - 41
+     - 53
+     - 46
    * - ``formal_ingress_rd_free``
      - every ingress read property except the marker pair, with any burst and any tables
      - smtbmc, yices
      - bounded, 12
      - pass
-     - 33
+     - 35
+     - 35
    * - ``formal_ingress_rd_cover``
      - covers of the order task
      - smtbmc, yices
      - cover, 13
      - both reached at step 12
-     - 93
+     - 64
+     - 54
    * - ``formal_sched_safety``
      - ``dram_timing``, ``recovery_first``, ``command_after_ready``, ``column_after_grant``,
        ``refresh_allowance``
      - abc bmc3
      - bounded, 36
      - pass
-     - 403
+     - 211
+     - 173
    * - ``formal_sched_order``
      - ``issue_once``, ``issue_address``, ``line_order``
      - abc bmc3
      - bounded, 16
      - pass
-     - 95
+     - 115
+     - 83
    * - ``formal_sched_internal``
      - the ``a_*`` invariants of ``hbc_pc_sched_chk`` and ``hbc_refresh_chk``
      - abc bmc3
      - bounded, 18
      - pass
-     - 83
+     - 88
+     - 74
    * - ``formal_sched_cover``
      - covers of the scheduler tasks
      - smtbmc, yices
      - cover, 36
      - all seven reached by step 34
+     - 35
      - 31
    * - ``formal_sched_ready``
      - ``recovery_first``, ``command_after_ready``, ``column_after_grant``
      - abc pdr
      - unbounded
      - pass
-     - 29
+     - 57
+     - 28
    * - ``formal_migrate``
      - every migration property
      - smtbmc, yices
      - bounded, 10
      - pass
-     - 7
+     - 9
+     - 9
 
-The times are wall-clock seconds of one ``taskset -c 0,1 make formal FORMAL_JOBS=2`` run, two tasks
-at a time on two cores of a shared 8-core machine under a load average of 8 to 14, with other jobs
-on the same two cores (the run got 126% of them). The whole run took 9 min 23 s. An earlier run of
-the same tasks under lighter load took 6 min 50 s, with 185 s for the scheduler safety task.
+The times are wall-clock seconds of each task in the two CI runs of ``bash .ci/run``, on clean
+clones at commits e65049b (two cores) and 09ddaf0 (eight cores), whose RTL and proofs are those
+described here. CI runs as many tasks at a time as there are cores. In the two-core run
+(``taskset -c 0,1``) the cores were shared with a layout and other builds for most of the time, and
+``make formal`` took 446 s. The eight-core run had the machine to itself, and ``make formal`` took
+173 s.
 
 The isolation task uses bitwuzla. With yices, step 13 alone took over four minutes. The scheduler
 tasks use abc bmc3. On an early version of the scheduler harness it took 41 s for step 13 of the
@@ -344,21 +358,12 @@ that reopens a bank (15), a RD after a WR to its bank group (19), the PREA of a 
 ``refresh_allowance`` guards, because a bank at the postponement limit then owes one more unless
 the REFab came in time.
 
-The ported scheduler checker and the rewritten scheduler and refresh checkers were compiled into
-the scheduler bench (large, small and the large build through the clock-gate model, 181 checks
-including the HBM model self-test), the small top-level bench (30 tests), the small migration
-bench (10 tests) and the large top-level bench (32 tests, with the checker on all 64 PCs). Every
-test passed except the listed ``large.migration_live``, where only the migration property
-``write_after_copy_to_new`` fired, and no scheduler property fired anywhere. With the refresh
-slice changed to force one owed refresh late, ``refresh_allowance`` fired in
-``sched_hot_at_postpone_limit`` together with ``a_postpone_bound``. The large migration bench was
-not rerun.
-
-Before the redesign, the checkers were compiled into the scheduler bench (both builds), the small
-top-level bench and the small migration bench, and every test there passed with them. The migration bench has nine
-tests, among them writes in the same cycle as the copy of their line, a sweep of the copy pointer
-and writes across the swap. Whether the watched line also saw host writes during its copy in those
-runs was not measured.
+Every checker of ``rtl/hbc_chk.f`` is compiled into the top-level and top-level migration benches
+of both builds, and the scheduler, refresh and scheduler property checkers into the scheduler bench
+(large, small and the large build through the clock-gate model). In both CI runs every test of
+``make test`` passed (269 of 269, with no test listed in ``dv/known_failures.txt``), so no property
+fired anywhere. With the refresh slice changed to force one owed refresh late, ``refresh_allowance``
+fired in ``sched_hot_at_postpone_limit`` together with ``a_postpone_bound``.
 
 The migration checker that follows writes by their order was run in the top-level and migration
 benches of both builds, and every test passed. In the large build migration_live also ran with
@@ -394,11 +399,9 @@ The fault that sends host writes to a finished bucket to its old slot until the 
 copy of the RTL, fired ``write_after_copy_to_new`` in both instances in the small build's
 top_mig_first_line_hammer (seed 1), besides the map checker and the read-back.
 
-The reworked ingress checker was compiled into the small top-level bench, and its 30 tests were run
-once with it. 29 passed. ``small.reset_keeps_dram`` failed on HBM bank-state rules across its
-resets (ACT and REFpb to open banks), and no assertion or assumption of any checker fired in it.
-Whether a fenced write waited for a line in those runs was not measured. The large top-level bench
-was not rerun with this checker.
+The isolation checker is in the same list, so it runs in every top-level test of both builds. In
+the eight-core CI run its cover ``change_after_wait`` (a table change after a fenced write has
+waited for a line) was hit 57 times in the large top-level bench and 50 times in the small one.
 
 A PDR run of the migration harness was stopped after seven minutes without a result. PDR runs of
 ``dram_timing``, ``refresh_allowance`` and ``issue_once`` alone on the scheduler harness were
@@ -415,8 +418,9 @@ with tWR 3 and tRP 4. A tick put bank 0 at the postponement limit of 1, and the 
 started four cycles later. Its PREA had to wait WL + 2 + tWR = 9 cycles after a WR, and its REFab
 a further tRP, so the REFab came one cycle after the next hot tick (16 cycles on) and every bank
 owed 2 for that cycle. The allowance therefore holds only while half of REF_TREFI exceeds the time
-of a forced refresh, which the interface specification does not state (it gives only the lower
-limit of 32). At the shipped values the hot period of 780 cycles is far above that time. The run
+of a forced refresh. The Refresh section of the interface specification states this rule but gives
+no formula in cycles for that time, and the block does not check it. At the shipped values the hot
+period of 780 cycles is far above that time. The run
 with free timings took seven and a half minutes to reach step 35, so ``make formal`` keeps fixed
 values, chosen so that a forced refresh fits.
 

@@ -73,8 +73,7 @@ settings are needed for the mutants below.
 Drawing the lines
 -----------------
 
-The lines were drawn once, on the RTL of the main branch after the scheduler redesign (the last
-RTL change is the merge of refresh pacing and reset recovery), with the seed 7331 and this command:
+The lines of the table were drawn on the RTL of commit 2d55762, with the seed 7331 and this command:
 
 .. code-block:: sh
 
@@ -84,8 +83,12 @@ RTL change is the merge of refresh pacing and reset recovery), with the seed 733
 one-line fault, 2,480 lines on that RTL. That is every assignment, condition, case item, for
 header, return and port connection with an expression. It leaves out comments, declarations,
 ports, typedef bodies, ``localparam`` and ``parameter`` lines and connections of a bare signal
-name. The checkers in ``rtl/chk`` are never drawn. The script was not changed for the redraw,
-because its globs already take in the new ``hbc_sched_derive.sv`` and ``prim/hbc_gated_reg.sv``.
+name. The checkers in ``rtl/chk`` are never drawn.
+
+A first draw, with the same script and command on the RTL of commit 4a64995, was replaced, because
+the scheduler redesign removed three of its lines (in ``hbc_refresh.sv``, ``hbc_pc_sched_timing.sv``
+and ``hbc_pc_sched.sv``). The lines were therefore drawn twice in all. The script's globs take in
+``hbc_sched_derive.sv`` and ``prim/hbc_gated_reg.sv``, which the redesign added.
 
 The shuffled stream was walked from the top with these rules, which were fixed before the draw:
 
@@ -191,17 +194,14 @@ Notes on the draw
   ``hbc_sched_derive.sv``, the stack router, the drain or the primitives, so most of the
   redesigned scheduler is not sampled. We kept the recorded command.
 
-region_stacks was added for a gap that the draw before the scheduler redesign found. A read of
-REGION_STACK that returned the next region's base passed every register test. Planted by hand, that
-fault now fails region_stacks. That draw also showed that the map bench never chooses the staging
-table on the engine's request (``use_staging``). The bench builds the host map pipeline only
-(``MIGRATION`` 0), so the engine's choice line is not compiled there at all, and that gap is open.
+region_stacks was added for a gap that the first draw found. A read of REGION_STACK that returned
+the next region's base passed every register test. Planted by hand, that fault now fails
+region_stacks. That draw also showed that the map bench never chooses the staging table on the
+engine's request (``use_staging``). The bench builds the host map pipeline only (``MIGRATION`` 0),
+so the engine's choice line is not compiled there at all, and that gap is open.
 
 Cost
 ----
-
-We measured ``make mutants`` from an empty ccache on a shared 8-core machine that carried a layout
-run and other builds at the time (load 9 to 14), so the figures are on the long side.
 
 .. list-table::
    :header-rows: 1
@@ -209,17 +209,27 @@ run and other builds at the time (load 9 to 14), so the figures are on the long 
    * - run
      - wall time
      - CPU time
-   * - ``JOBS=3``
+   * - CI run on two cores (``taskset -c 0,1``, ``JOBS=2``), shared with a layout and other builds
+     - 402 s
+     - not recorded
+   * - CI run on eight cores (``JOBS=8``), with the machine to itself
+     - 149 s
+     - not recorded
+   * - ``JOBS=3``, empty ccache, shared 8-core machine
      - 342 s
      - 663 s
-   * - ``JOBS=2`` on two cores (``taskset -c 0,1 make mutants JOBS=2``), first run
+   * - ``JOBS=2`` on two cores (``taskset -c 0,1 make mutants JOBS=2``), empty ccache, first run
      - 472 s
      - 631 s
    * - the same, second run
      - 669 s
      - 791 s
 
-The two cores were shared with other work, which explains the spread of the two runs. The
-unmutated top-level build takes about 90 s on two cores and fills the cache. After it a top-level
-mutant costs 30 to 41 s at one compile job, a unit-bench mutant 4 to 33 s and a proof 11 to 115 s. Without ccache a top-level mutant took 170 to 200 s, so the run relies on the ccache that
-CI installs.
+The CI runs are the two runs of ``bash .ci/run`` on clean clones at commits e65049b and 09ddaf0,
+where ``make mutants`` runs after ``make test`` and shares its ccache. The other three runs were
+made on the same table from an empty ccache, while the machine carried a layout run and other
+builds (load 9 to 14), so their figures are on the long side. The two cores of the two-core runs
+were shared with other work, which explains the spread of the last two. The unmutated top-level
+build takes about 90 s on two cores and fills the cache. After it a top-level mutant costs 30 to
+41 s at one compile job, a unit-bench mutant 4 to 33 s and a proof 11 to 115 s. Without ccache a
+top-level mutant took 170 to 200 s, so the run relies on the ccache that CI installs.
