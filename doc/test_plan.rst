@@ -27,6 +27,14 @@ Benches
      - migration engine
      - large, small
      - named tests in ``mig_tb.cpp``
+   * - ``dv/mig`` (map bench)
+     - address map pipeline around a table swap and a migration start
+     - large, small
+     - named tests in ``map_swap_tb.cpp``
+   * - ``dv/thermal``
+     - rebalancer temperature path and one refresh tick generator per stack
+     - large, small
+     - named tests in ``thermal_tb.cpp``
    * - ``dv/top``
      - whole block, transaction-level model self-test
      - large, small
@@ -75,6 +83,14 @@ test adds to these checks.
    * - R backpressure does not stall the memory side
      - backpressure, read_tracker_limit
      - progress of the other port and of port 0's writes while its R is held
+   * - per-ID reordering of R
+     - random_traffic, all_ports_all_pcs
+     - R of each ID in the AR order of that ID and any order across IDs, with 4 IDs per port and up
+       to 24 bursts outstanding (random_traffic) and 8 IDs over reads to every PC (all_ports_all_pcs)
+   * - read return and write data buffers shared by the PCs of a stack
+     - all_ports_all_pcs, random_traffic, perf_full
+     - lines of every port on every PC read back, with each lane serving several PCs and every port,
+       and full load on every port in perf_full
    * - same host, same line order
      - random_traffic, backpressure, same_cycle_rw
      - the model's window of allowed states
@@ -227,9 +243,10 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in the ``*_cov.sv`` checkers of ``rtl/chk``,
-bound like the assertion checkers, and the reachability points of the migration property checker. ``make coverage`` prints each with its hit count, summed over
-instances and benches. Points marked internal read signals inside the unit, and will move with
-the unit when its internals change.
+bound like the assertion checkers, and the reachability points of the migration property checker.
+``make coverage`` prints each with its hit count, summed over instances and over every bench, unit
+and top-level alike, so a point counts as hit if any bench reaches it. Points marked internal read
+signals inside the unit, and will move with the unit when its internals change.
 
 .. list-table::
    :header-rows: 1
@@ -353,7 +370,8 @@ Results
 -------
 
 A run of ``bash .ci/run`` on a clean clone with two cores (``taskset -c 0,1``) gave the following
-with no exclusion.
+with no exclusion. The cover-point count is summed over every bench. In the data of the eight-core
+CI run each of the 58 points was also hit in at least one top-level bench.
 
 .. list-table::
    :header-rows: 1
@@ -371,8 +389,11 @@ with no exclusion.
      - every one
      - 58 of 58
 
-Every design unit is at 100% except three. ``hbc_sched_derive`` misses 2 of its 24 branch points.
+Every design unit is at 100% except three.
 
+* hbc_sched_derive (8 of 8 lines, 22 of 24 branches). The saturation of ``refpb_gap`` (tRFCpb at
+  least 1,022 cycles above tRREFD) and the zero age period (an age cap of 0 or 1) are never run,
+  because no test programs those values.
 * hbc_migrate (50 of 51 lines, 67 of 68 branches). The ``default`` arm of the phase case is never
   run.
 * hbc_rebalancer (28 of 31 lines, 57 of 58 branches). The two aborts of a region visit and the
