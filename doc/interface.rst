@@ -581,9 +581,9 @@ DRAM timing
 ~~~~~~~~~~~
 
 The test values are HBM3-class figures rounded up to whole cycles of our 2.5 ns clock. They follow the
-magnitudes of the AC timing tables of JEDEC JESD238A, High Bandwidth Memory DRAM (HBM3). The standard
-itself was not available here, so the values were not checked against it line by line and must be
-replaced by the device's figures in a product. RL and WL are parameters of the build
+magnitudes of the AC timing tables of the JEDEC standard High Bandwidth Memory DRAM (HBM3). The
+standard itself was not available here, so the values were not checked against it line by line and
+must be replaced by the device's figures in a product. RL and WL are parameters of the build
 (READ_LATENCY, WRITE_LATENCY) and the rest are registers.
 
 .. list-table::

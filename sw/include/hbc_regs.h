@@ -5,7 +5,7 @@
 
 /* BUILD COUNTS
  * The large build is the default. Define HBC_BUILD_SMALL for the two-port,
- * one-stack build; its values are given in the second branch. */
+ * one-stack build, whose values are in the first branch. */
 #ifdef HBC_BUILD_SMALL
 #define HBC_NUM_PORTS       2u
 #define HBC_NUM_STACKS      1u

@@ -20,7 +20,7 @@ make -C dv/top selftest                 # TLM and burst rules in pure C++
 ```
 
 The build goes to `build/top/<build>/`. Tests and their fixed seeds are listed in
-`dv/tests/cases/top_tests.txt`, and the runner starts them in parallel (`JOBS`, default 4). Each
+`dv/tests/cases/top_tests.txt`, and the runner starts them in parallel (`JOBS`, default `nproc`). Each
 test prints a PASS or FAIL line, and the run ends with `N passed, N failed`. One test can be run
 by hand:
 
