@@ -263,7 +263,6 @@ class Env {
     }
 
     // REFRESH RULES
-    if (tick_now) ticks_since_refab_++;
     if (out_row.valid && out_row.op == HBM_ROW_REFPB && -model_->owed(out_row.bank) > sched.pullin_limit - 1)
       fail("REFpb pulled bank " + std::to_string(out_row.bank) + " in to " +
            std::to_string(-model_->owed(out_row.bank)) + ", more than one short of the pull-in limit");
@@ -277,6 +276,8 @@ class Env {
       ticks_since_refab_ = 0;
       limit_reached_ = false;
     }
+    // A REFab on the bus in the cycle of a tick was registered before the DUT saw that tick.
+    if (tick_now) ticks_since_refab_++;
     for (int b = 0; b < 16; b++) limit_reached_ = limit_reached_ || model_->owed(b) >= sched.postpone_limit;
 
     // ROW COMMAND AND EVENTS
