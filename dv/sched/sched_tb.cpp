@@ -71,6 +71,7 @@ class Env {
   bool wr_block = false;
   bool rd_oneshot = false;  // one grant at the next chance, then back to the knob
   bool wr_oneshot = false;
+  bool progress_checks = true;  // service bound of the oldest request and the watchdog
 
   HbmTiming timing = HbmTiming::defaults();
   SchedConfig sched;
@@ -700,11 +701,12 @@ class Env {
       last_progress_++;
     }
     uint64_t limit = uint64_t(sched.age_cap + service_margin());
-    if (n > oldest_since_ && n - oldest_since_ > limit) {
+    if (progress_checks && n > oldest_since_ && n - oldest_since_ > limit) {
       fail("oldest request seq " + std::to_string(oldest.seq) + " waited " + std::to_string(n - oldest_since_) +
            " cycles as the oldest, bound " + std::to_string(limit));
     }
-    if (n > last_progress_ && n - last_progress_ > kWatchdog) fail("watchdog: no RD or WR for too long");
+    if (progress_checks && n > last_progress_ && n - last_progress_ > kWatchdog)
+      fail("watchdog: no RD or WR for too long");
   }
 
   // With requests queued and no refresh in the way, some command must issue within a few timing windows.
@@ -1574,6 +1576,191 @@ void test_register_sensitivity(Env& env, Result& res, const std::vector<std::str
   res.info = std::to_string(caught) + " of " + std::to_string(list.size()) + " skewed rules flagged";
 }
 
+// Longest time from a tick to the REFab of the forced refresh that it starts, from the Refresh
+// section of the interface specification. A spacing below 2 counts as 2.
+int forced_refresh_time(const HbmTiming& t) {
+  const int close = std::max({t.ras, t.rcd, t.wl + 2 + t.wr, t.rtp, 2});
+  return HbmPcModel::kBanks + 1 + std::max({t.rfcpb, t.rrefd, t.rc, std::max(t.rp, 2) + close});
+}
+
+struct ForcedProfile {
+  const char* name;
+  std::function<void(HbmTiming&)> set;
+  std::vector<int HbmTiming::*> longer;  // each one cycle longer in a run of its own, past the bound
+  double write_frac;
+  double hit_frac;
+  double other_frac;  // requests to the other banks, each to a new row
+};
+
+struct ForcedRun {
+  bool broken = false;  // a bank owed more than its postponement limit
+  std::string why;
+  int longest = 0;  // cycles from a tick to the REFab that it armed
+  int at_bound = 0;
+  uint64_t refabs = 0;
+  uint64_t ticks = 0;
+};
+
+// Bank 0 takes most requests and is never idle, so it alone reaches the postponement limit of 1 at
+// every tick. The other banks are pulled in while idle and keep that lead, because every tick brings
+// a forced REFab. Ticks come exactly one period apart, and the period is a multiple of 16, so that
+// the scan of one bank per cycle reaches bank 0 last after every tick. The scan phase is taken from
+// the bank of each REFpb.
+ForcedRun forced_refresh_run(const std::string& name, const std::vector<std::string>& plusargs,
+                             const ForcedProfile& profile, const HbmTiming& timing, int period,
+                             uint64_t cycles) {
+  const int banks = HbmPcModel::kBanks;
+  Env inner(name, plusargs);
+  inner.timing = timing;
+  inner.trefi = 2 * period;
+  inner.sched.postpone_limit = 1;
+  inner.sched.pullin_limit = 4;
+  inner.temp_fn = [](uint64_t) { return uint8_t(255); };
+  // A forced refresh follows every tick, and near the bound it leaves little or no time for column
+  // commands, so neither the service bound nor the watchdog applies.
+  inner.progress_checks = false;
+
+  ForcedRun run;
+  int64_t scan_zero = -1;  // a cycle in which the scan is at bank 0
+  int64_t last_tick = -1;
+  int64_t next_tick = -1;
+  inner.direct_tick_fn = [&](uint64_t cycle) {
+    const int64_t n = int64_t(cycle);
+    if (next_tick < 0 && scan_zero >= 0) next_tick = n + period;
+    if (next_tick < 0 || n < next_tick || (n - scan_zero) % banks != 0) return false;
+    next_tick = n + period;
+    return true;
+  };
+  inner.start();
+
+  RandomTraffic stream;
+  stream.banks = {0};
+  stream.rows_per_bank = 2;
+  stream.write_frac = profile.write_frac;
+  stream.hit_frac = profile.hit_frac;
+  int fresh_row = 0;
+  inner.traffic = [&](Env& e, Request& r) {
+    if (e.ticks >= 4 && e.uniform() < profile.other_frac) {
+      r.write = e.uniform() < profile.write_frac;
+      r.bank = e.pick(1, banks - 1);
+      r.row = 1000 + fresh_row++ % 20000;
+      r.col = e.pick(0, 15);
+      return true;
+    }
+    return stream(e, r);
+  };
+  inner.enq_prob = 1.0;
+  inner.withhold_prob = 0.1;
+  inner.withhold_max_run = 2;
+
+  const int bound = forced_refresh_time(timing);
+  const int limit = inner.sched.postpone_limit;
+  inner.hook = [&](Env& e) {
+    const int64_t n = int64_t(e.cycle);
+    if (e.out_row.valid && e.out_row.op == HBM_ROW_REFPB) scan_zero = n - 1 - e.out_row.bank;
+    if (e.out_row.valid && e.out_row.op == HBM_ROW_REFAB && last_tick >= 0) {
+      const int delay = int(n - last_tick);
+      run.longest = std::max(run.longest, delay);
+      run.at_bound += delay == bound;
+      run.refabs++;
+    }
+    if (e.tick_now) last_tick = n;
+
+    // OWED COUNT OF THE NEXT CYCLE
+    // The tick of this cycle counts from the next cycle on, and so does a refresh on the bus now.
+    // The HBM model counts the refresh from this cycle and allows two cycles of tick skew, so it
+    // would pass a REFab up to three cycles late.
+    for (int b = 0; b < banks && !run.broken; b++) {
+      const int owed = e.model().owed(b) + (e.tick_now ? 1 : 0);
+      if (owed > limit) {
+        run.broken = true;
+        e.fail("bank " + std::to_string(b) + " owes " + std::to_string(owed) + " refreshes from cycle " +
+               std::to_string(n + 1) + ", limit " + std::to_string(limit));
+      }
+    }
+  };
+
+  // The queue may never drain here, so grants stop and the last data beats come in.
+  inner.run(cycles);
+  inner.traffic = nullptr;
+  inner.rd_block = true;
+  inner.wr_block = true;
+  inner.run(32);
+  inner.finish();
+  run.why = inner.why;
+  run.ticks = inner.ticks;
+  return run;
+}
+
+void test_forced_refresh_time(Env& env, Result& res, const std::vector<std::string>& plusargs) {
+  // Each profile but the last puts one term of the bound at 31 cycles, so the bound is 48 cycles, one
+  // tick period. The last puts tRFCab at the period.
+  std::vector<ForcedProfile> profiles = {
+      {"twr", [](HbmTiming& t) { t.wr = 19; t.rfcpb = 12; t.rfcab = 16; }, {&HbmTiming::wr, &HbmTiming::rp}, 1.0, 0.95,
+       0.0},
+      {"rtp", [](HbmTiming& t) { t.rtp = 25; t.rfcpb = 12; t.rfcab = 16; }, {&HbmTiming::rtp}, 0.0, 0.95, 0.0},
+      {"ras", [](HbmTiming& t) { t.ras = 25; t.rc = 31; t.rfcpb = 12; t.rfcab = 16; }, {&HbmTiming::ras}, 0.3, 0.9,
+       0.5},
+      {"rc", [](HbmTiming& t) { t.rc = 31; t.rfcpb = 12; t.rfcab = 16; }, {&HbmTiming::rc}, 0.3, 0.9, 0.5},
+      {"rcd", [](HbmTiming& t) { t.rcd = 25; t.ras = 20; t.rc = 26; t.rfcpb = 12; t.rfcab = 16; }, {&HbmTiming::rcd},
+       0.3, 0.9, 0.5},
+      // Only a REFpb to bank 0 itself, in the cycle the scan finds it at the limit, takes the bound,
+      // so no run past the bound is expected to fail.
+      {"rfcpb", [](HbmTiming& t) { t.rfcpb = 31; t.rfcab = 20; }, {}, 0.3, 0.9, 0.2},
+      // A tRFCab of one period still holds the limit, and leaves no cycle for column commands.
+      {"rfcab", [](HbmTiming& t) { t.rfcpb = 12; t.rfcab = 48; }, {&HbmTiming::rfcab}, 0.3, 0.9, 0.2},
+  };
+  const int period = 48;
+  const uint64_t cycles = 20000;
+  std::string text;
+  for (const ForcedProfile& p : profiles) {
+    if (env.failed) break;
+    HbmTiming inside = HbmTiming::defaults();
+    p.set(inside);
+    const int bound = forced_refresh_time(inside);
+    if (std::max(bound, inside.rfcab) != period) {
+      env.fail(std::string(p.name) + " profile has a bound of " + std::to_string(bound) + ", not the period");
+      break;
+    }
+    const std::string base = std::string("sched_forced_refresh_time_") + p.name;
+    ForcedRun in = forced_refresh_run(base, plusargs, p, inside, period, cycles);
+    if (!in.why.empty()) {
+      env.fail(std::string(p.name) + " at the bound: " + in.why);
+      break;
+    }
+    if (in.refabs < in.ticks / 2) {
+      env.fail(std::string(p.name) + " at the bound: " + std::to_string(in.refabs) + " REFab in " +
+               std::to_string(in.ticks) + " ticks");
+      break;
+    }
+    if (in.longest > bound) {
+      env.fail(std::string(p.name) + " at the bound: a REFab came " + std::to_string(in.longest) +
+               " cycles after its tick, bound " + std::to_string(bound));
+      break;
+    }
+    text += std::string(text.empty() ? "" : ", ") + p.name + " " + std::to_string(in.longest) + " of " +
+            std::to_string(bound) + " (" + std::to_string(in.at_bound) + " of " + std::to_string(in.refabs) +
+            " REFab at the bound)";
+
+    int broken = 0;
+    for (size_t i = 0; i < p.longer.size() && !env.failed; i++) {
+      HbmTiming outside = inside;
+      outside.*p.longer[i] += 1;
+      ForcedRun out = forced_refresh_run(base + "_past_" + std::to_string(i), plusargs, p, outside, period, cycles);
+      if (out.broken) {
+        broken++;
+      } else {
+        env.fail(std::string(p.name) + " one cycle past the bound: " +
+                 (out.why.empty() ? "limit held, longest REFab " + std::to_string(out.longest) + " cycles after its tick"
+                                  : out.why));
+      }
+    }
+    if (!p.longer.empty())
+      text += ", broken " + std::to_string(broken) + " of " + std::to_string(p.longer.size()) + " past it";
+  }
+  res.info = "cycles from tick to REFab: " + text;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1623,6 +1810,8 @@ int main(int argc, char** argv) {
 
   tests.push_back({"sched_register_sensitivity",
                    [&plusargs](Env& env, Result& res) { test_register_sensitivity(env, res, plusargs); }});
+  tests.push_back({"sched_forced_refresh_time",
+                   [&plusargs](Env& env, Result& res) { test_forced_refresh_time(env, res, plusargs); }});
 
   int passed = 0;
   int failed = 0;
