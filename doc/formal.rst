@@ -417,12 +417,19 @@ tRP 1 to 4, tWR and tRTP 1 to 3, tRFCpb 1 to 6 and so on), ``refresh_allowance``
 with tWR 3 and tRP 4. A tick put bank 0 at the postponement limit of 1, and the forced refresh
 started four cycles later. Its PREA had to wait WL + 2 + tWR = 9 cycles after a WR, and its REFab
 a further tRP, so the REFab came one cycle after the next hot tick (16 cycles on) and every bank
-owed 2 for that cycle. The allowance therefore holds only while half of REF_TREFI exceeds the time
-of a forced refresh. The Refresh section of the interface specification states this rule but gives
-no formula in cycles for that time, and the block does not check it. At the shipped values the hot
-period of 780 cycles is far above that time. The run
-with free timings took seven and a half minutes to reach step 35, so ``make formal`` keeps fixed
-values, chosen so that a forced refresh fits.
+owed 2 for that cycle. The allowance therefore holds only while half of REF_TREFI is at least the
+forced refresh time F that the interface specification gives (Refresh), and with 4 banks F is 18
+cycles here (5 + tRP + WL + 2 + tWR). At the shipped values F is 81 cycles against a hot period of
+780. The run with free timings took seven and a half minutes to reach step 35, so ``make formal``
+keeps fixed values, for which F is 14 cycles.
+
+We then checked F at its limit in this harness, outside ``make formal``, with every assertion but
+``refresh_allowance`` removed and tWR raised from 1 so that F is the hot period or one cycle more.
+With tWR 4 (F = 17) the task failed at step 35 after 60 s. The trace has a tick at step 17, the last
+WR at step 22, the PREA at step 32 and the REFab at step 34, one cycle after the next tick, which is
+the longest case of F. With tWR 3 (F = 16) it passed to depth 38, past the second tick, and was
+stopped after nine minutes (step 38 ended at 500 s). ``sched_forced_refresh_time`` in the scheduler
+bench checks the same bound with 16 banks.
 
 A first port of the scheduler harness let ticks come REF_TREFI / 2 apart across cycles with the
 PHY not ready. ``refresh_allowance`` failed there at step 33, with the REFab held back by the PHY

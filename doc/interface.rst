@@ -706,10 +706,18 @@ not all refreshed together:
 * A PC has two refresh timers, so at most two of its banks are inside tRFCpb at once. With the
   credits, no more than 2 + ceil(tRFCpb / P) are, whichever bound is lower.
 
-The postponement limit holds only while a forced refresh ends before the next tick. REF_TREFI / 2
-must therefore exceed the time from a tick to the REFab of the forced refresh it starts (the wait
-for every open bank to reach its precharge, then tRP). At the reset values that time is tens of
-cycles against a hot period of 780.
+The postponement limit holds only if the REFab of a forced refresh is on the command bus by the
+cycle of the next tick, and the block does not check this. The PC checks one bank per cycle against
+the limit, and the REFab waits for the commands already issued, so it comes at most F cycles after
+its tick, with
+
+    F = NUM_BANKS + 1 + max(tRFCpb, tRREFD, tRC, tRP + max(tRAS, tRCD, WL + 2 + tWR, tRTP))
+
+where NUM_BANKS + 1 is 17 in both builds and a tRP below 2 counts as 2. Forced REFabs that follow
+one another also need tRFCab between them. Software must therefore keep both F and tRFCab at or
+below REF_TREFI / 2 (rounded down). At the reset values F is 81 cycles, set by tRFCpb, and tRFCab is
+140, against a hot period of 780. Values that only just meet this leave few cycles for column
+commands, because a forced refresh then follows every tick and takes most of the period.
 
 PREA and REFab of a forced refresh ignore the pace. Where the tick period is below 8 x tRFCpb, two
 timers cannot serve 16 REFpbs per tick, and the forced REFab keeps every bank inside its

@@ -1577,9 +1577,9 @@ void test_register_sensitivity(Env& env, Result& res, const std::vector<std::str
 }
 
 // Longest time from a tick to the REFab of the forced refresh that it starts, from the Refresh
-// section of the interface specification. A spacing below 2 counts as 2.
+// section of the interface specification. A tRP below 2 counts as 2.
 int forced_refresh_time(const HbmTiming& t) {
-  const int close = std::max({t.ras, t.rcd, t.wl + 2 + t.wr, t.rtp, 2});
+  const int close = std::max({t.ras, t.rcd, t.wl + 2 + t.wr, t.rtp});
   return HbmPcModel::kBanks + 1 + std::max({t.rfcpb, t.rrefd, t.rc, std::max(t.rp, 2) + close});
 }
 
