@@ -193,9 +193,10 @@ Notes on the draw
 
 region_stacks was added for a gap that the draw before the scheduler redesign found. A read of
 REGION_STACK that returned the next region's base passed every register test. Planted by hand, that
-fault now fails region_stacks. That draw also showed that the map bench never chooses the staging
-table on the engine's request (``use_staging``). The bench builds the host map pipeline only
-(``MIGRATION`` 0), so the engine's choice line is not compiled there at all, and that gap is open.
+fault now fails region_stacks. That draw also showed that the map bench never chose the staging
+table on the engine's request (``use_staging``), because it built the host map pipeline only
+(``MIGRATION`` 0). The bench now also builds the migration pipeline, and map_engine_choice and
+map_engine_swap fail when the flag is tied to 0.
 
 Cost
 ----

@@ -24,9 +24,9 @@ Benches
      - large, small
      - named tests in ``hbc_regs_test.cpp``
    * - ``dv/mig``
-     - migration engine
+     - migration engine, and the address map alone as a host and as the migration pipeline
      - large, small
-     - named tests in ``mig_tb.cpp``
+     - named tests in ``mig_tb.cpp`` and ``map_swap_tb.cpp``
    * - ``dv/top``
      - whole block, transaction-level model self-test
      - large, small

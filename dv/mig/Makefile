@@ -21,7 +21,8 @@ MAP_FLAGS := $(COMMON_FLAGS) --top-module hbc_addr_map -DHBC_COV_TOP=hbc_addr_ma
 
 .PHONY: all run run-large run-small clean FORCE
 
-all: $(OUT)/large/Vhbc_migrate $(OUT)/small/Vhbc_migrate $(OUT)/map_large/Vhbc_addr_map $(OUT)/map_small/Vhbc_addr_map
+all: $(OUT)/large/Vhbc_migrate $(OUT)/small/Vhbc_migrate $(OUT)/map_large/Vhbc_addr_map $(OUT)/map_small/Vhbc_addr_map \
+     $(OUT)/map_mig_large/Vhbc_addr_map $(OUT)/map_mig_small/Vhbc_addr_map
 
 $(OUT)/large/Vhbc_migrate: CFG_FLAG :=
 $(OUT)/small/Vhbc_migrate: CFG_FLAG := -DHBC_SMALL
@@ -47,6 +48,16 @@ $(OUT)/map_%/Vhbc_addr_map: $(MAP_RTL) $(MAP_CPP) $(ROOT)/rtl/cfg_%/hbc_cfg_pkg.
 	  $(WAIVERS) $(ROOT)/rtl/cfg_$*/hbc_cfg_pkg.sv $(MAP_RTL) $(MAP_CPP) \
 	  > $(OUT)/map_$*/build.log 2>&1 || (tail -40 $(OUT)/map_$*/build.log; exit 1)
 
+# The migration engine's map, with a copy read and a copy write channel per stack.
+$(OUT)/map_mig_large/Vhbc_addr_map: CFG_FLAG := -DHBC_MAP_MIGRATION
+$(OUT)/map_mig_small/Vhbc_addr_map: CFG_FLAG := -DHBC_MAP_MIGRATION -DHBC_SMALL
+
+$(OUT)/map_mig_%/Vhbc_addr_map: $(MAP_RTL) $(MAP_CPP) $(ROOT)/rtl/cfg_%/hbc_cfg_pkg.sv $(OUT)/options
+	rm -rf $(OUT)/map_mig_$* && mkdir -p $(OUT)/map_mig_$*
+	$(VERILATOR) $(MAP_FLAGS) -GMIGRATION=1 -GHAS_DATA=1 --Mdir $(OUT)/map_mig_$* -o Vhbc_addr_map \
+	  -CFLAGS "-O1 -std=c++17 $(CFG_FLAG)" $(WAIVERS) $(ROOT)/rtl/cfg_$*/hbc_cfg_pkg.sv $(MAP_RTL) $(MAP_CPP) \
+	  > $(OUT)/map_mig_$*/build.log 2>&1 || (tail -40 $(OUT)/map_mig_$*/build.log; exit 1)
+
 run-large: $(OUT)/large/Vhbc_migrate
 	$(OUT)/large/Vhbc_migrate --seed=$(SEED) +verilator+rand+reset+2
 
@@ -54,7 +65,8 @@ run-small: $(OUT)/small/Vhbc_migrate
 	$(OUT)/small/Vhbc_migrate --seed=$(SEED) +verilator+rand+reset+2
 
 # Every binary runs even when one fails, and the closing line adds them up.
-LOGS := $(OUT)/large.log $(OUT)/small.log $(OUT)/map_large.log $(OUT)/map_small.log
+LOGS := $(OUT)/large.log $(OUT)/small.log $(OUT)/map_large.log $(OUT)/map_small.log \
+        $(OUT)/map_mig_large.log $(OUT)/map_mig_small.log
 
 run: all
 	@status=0; \
@@ -62,12 +74,14 @@ run: all
 	$(OUT)/small/Vhbc_migrate --seed=$(SEED) +verilator+rand+reset+2 > $(OUT)/small.log 2>&1 || status=1; \
 	$(OUT)/map_large/Vhbc_addr_map --seed=$(SEED) +verilator+rand+reset+2 > $(OUT)/map_large.log 2>&1 || status=1; \
 	$(OUT)/map_small/Vhbc_addr_map --seed=$(SEED) +verilator+rand+reset+2 > $(OUT)/map_small.log 2>&1 || status=1; \
+	$(OUT)/map_mig_large/Vhbc_addr_map --seed=$(SEED) +verilator+rand+reset+2 > $(OUT)/map_mig_large.log 2>&1 || status=1; \
+	$(OUT)/map_mig_small/Vhbc_addr_map --seed=$(SEED) +verilator+rand+reset+2 > $(OUT)/map_mig_small.log 2>&1 || status=1; \
 	grep -hE '^(PASS|FAIL) |^  \[|%Error|Assertion' $(LOGS); \
 	tail -qn1 $(LOGS) | \
-	  awk '$$2 == "passed," {p += $$1; f += $$3; n++} END {if (n < 4) f++; printf "%d passed, %d failed\n", p, f}'; \
+	  awk '$$2 == "passed," {p += $$1; f += $$3; n++} END {if (n < 6) f++; printf "%d passed, %d failed\n", p, f}'; \
 	exit $$status
 
 clean:
-	rm -rf $(OUT)/large $(OUT)/small $(OUT)/map_large $(OUT)/map_small
+	rm -rf $(OUT)/large $(OUT)/small $(OUT)/map_large $(OUT)/map_small $(OUT)/map_mig_large $(OUT)/map_mig_small
 
 FORCE:

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -36,6 +37,15 @@ static const int REGION_CFG_W = 1 + 5 + DEV_LINE_W;
 static const int BOFF_W = DEV_LINE_W - 6;
 static const int TAG_W = 7;
 static const int TAGS = 1 << TAG_W;
+static const int LINE_WORDS = 18;  // 512 data and 64 mask bits
+
+// The migration build has a copy read and a copy write channel per stack, in that order.
+#ifdef HBC_MAP_MIGRATION
+static const int OUT_CH = 2;
+#else
+static const int OUT_CH = 1;
+#endif
+static const int OUT_BITS = NUM_STACKS * OUT_CH;
 
 // mig_state field positions, lowest bit first
 static const int MS_EPOCH = 0;
@@ -127,6 +137,8 @@ struct MigState {
 struct Sent {
     bool is_write;
     Location expect;
+    std::array<uint32_t, LINE_WORDS> line;
+    uint64_t accepted;
 };
 
 struct Bench {
@@ -152,6 +164,9 @@ struct Bench {
     int next_tag = 0;
     int sent = 0;
     int received = 0;
+    int channel_stalls = 0;  // waits on a stack whose other channel was ready
+    uint64_t swap_cycle = ~uint64_t(0);  // first cycle with the new current table
+    int across_swap = 0;                 // accepted before that cycle, left in it or later
     bool out_stall = false;
 
     explicit Bench(uint64_t seed) : rng(seed) {
@@ -232,6 +247,7 @@ struct Bench {
     struct Pick {
         bool valid = false;
         bool is_write = false;
+        bool use_staging = false;
         uint64_t line = 0;
         Location expect{};
     };
@@ -256,11 +272,44 @@ struct Bench {
         return p;
     }
 
+    // The engine's request takes the staging entry only when it asks for it and the line is in
+    // the region of the staging table (MIG_REGION). Every other request takes its current entry.
+    Pick engine_request(bool in_region, int b, uint64_t o, bool use_staging, bool is_write) {
+        Pick p;
+        p.valid = true;
+        p.is_write = is_write;
+        p.use_staging = use_staging;
+        if (in_region) {
+            const Entry& entry = use_staging ? stage[b] : cur[region][b];
+            p.line = base + ((o << 6) | uint64_t(b ^ fold_offset(o)));
+            p.expect = locate(stack_base[region][entry.stack], size_log2, entry, o);
+        } else {
+            const Entry& entry = cur[other][b];
+            p.line = other_base + ((o << 6) | uint64_t(b ^ fold_offset(o)));
+            p.expect = locate(stack_base[other][entry.stack], other_size_log2, entry, o);
+        }
+        return p;
+    }
+
+    // OUTPUT READY
+    // The migration build draws each channel on its own.
+    uint32_t draw_ready() {
+        uint32_t all = (1u << OUT_BITS) - 1;
+        if (out_stall) return 0;
+        if (OUT_CH == 1) return chance(85) ? all : 0;
+        uint32_t ready = 0;
+        for (int i = 0; i < OUT_BITS; i++) {
+            if (chance(85)) ready |= 1u << i;
+        }
+        return ready;
+    }
+
     // CYCLE
-    // Outputs are sampled before the edge, so a handshake is the state of this cycle.
-    void step(const Pick& pick) {
+    // Outputs are sampled before the edge, so a handshake is the state of this cycle. The step
+    // returns whether the request was accepted.
+    bool step(const Pick& pick) {
         drive_config();
-        top->out_ready = out_stall ? 0 : (chance(85) ? ((1 << NUM_STACKS) - 1) : 0);
+        top->out_ready = draw_ready();
 
         bool send = pick.valid && in_flight.size() < size_t(TAGS) && !in_flight.count(next_tag);
         top->in_valid = send;
@@ -269,12 +318,24 @@ struct Bench {
             req = (uint64_t(pick.is_write) << (DEV_LINE_W + TAG_W)) | (pick.line << TAG_W) | uint64_t(next_tag);
         }
         top->in_req = req;
-        for (int w = 0; w < 18; w++) top->in_line[w] = uint32_t(rng());
+        std::array<uint32_t, LINE_WORDS> line;
+        for (int w = 0; w < LINE_WORDS; w++) {
+            line[w] = uint32_t(rng());
+            top->in_line[w] = line[w];
+        }
+
+        // The flag is noise outside a handshake, and the host build ignores it.
+        if (OUT_CH == 2) {
+            top->in_use_staging = send ? pick.use_staging : bool(rng() & 1);
+        } else {
+            top->in_use_staging = pick.use_staging;
+        }
         top->clk = 0;
         top->eval();
 
-        if (send && top->in_ready) {
-            in_flight[next_tag] = Sent{pick.is_write, pick.expect};
+        bool accepted = send && top->in_ready;
+        if (accepted) {
+            in_flight[next_tag] = Sent{pick.is_write, pick.expect, line, cycle};
             next_tag = (next_tag + 1) % TAGS;
             sent++;
         }
@@ -282,7 +343,14 @@ struct Bench {
 
         uint32_t valid = top->out_valid;
         uint32_t ready = top->out_ready;
+        if (valid & (valid - 1)) fail("request valid on more than one output", valid);
+        if (OUT_CH == 2 && valid && !(valid & ready)) {
+            int index = __builtin_ctz(valid);
+            uint32_t other = 1u << (index ^ 1);
+            if (ready & other) channel_stalls++;
+        }
         if (valid & ready) {
+            int index = __builtin_ctz(valid & ready);
             uint64_t out = top->out_req;
             int tag = int(field(out, OR_TAG, TAG_W));
             auto it = in_flight.find(tag);
@@ -290,13 +358,23 @@ struct Bench {
                 fail("output with a tag not in flight", uint64_t(tag));
             } else {
                 Location got;
-                got.stack = (valid & 1) ? 0 : 1;
+                got.stack = index / OUT_CH;
                 got.col = int(field(out, OR_COL, 4));
                 got.row = int(field(out, OR_ROW, 15));
                 got.bank = int(field(out, OR_BANK, 4));
                 got.pc = int(field(out, OR_PC, PC_W));
                 if (!(got == it->second.expect)) fail("request left at the wrong location", uint64_t(tag));
                 if (bool(field(out, OR_WRITE, 1)) != it->second.is_write) fail("direction changed", uint64_t(tag));
+                if (OUT_CH == 2 && (index % OUT_CH) != (it->second.is_write ? 1 : 0)) {
+                    fail("request left on the wrong channel", uint64_t(tag));
+                }
+                for (int w = 0; w < LINE_WORDS; w++) {
+                    if (top->out_line[w] != it->second.line[w]) {
+                        fail("line data changed", uint64_t(tag));
+                        break;
+                    }
+                }
+                if (it->second.accepted < swap_cycle && cycle >= swap_cycle) across_swap++;
                 in_flight.erase(it);
                 received++;
             }
@@ -305,6 +383,7 @@ struct Bench {
         top->clk = 1;
         top->eval();
         cycle++;
+        return accepted;
     }
 
     void idle_cycles(int n) {
@@ -503,6 +582,161 @@ static bool test_large_region(Bench& tb) {
     return tb.sent == tb.received;
 }
 
+// ENGINE REQUESTS
+// The remaining tests run on the migration build of the map. The engine sets the staging flag on
+// its copy writes, and the tests also send reads with the flag and writes without it, so the choice
+// must follow the flag alone. Tallies of the kinds that left the map prove each was reached.
+struct EngineTally {
+    int staging_moved = 0;  // flag set, staging entry differs from the current one
+    int current_moved = 0;  // flag clear on a bucket that moves
+    int other_staging = 0;  // flag set on the region that never migrates
+    int staging_read = 0;
+    int current_write = 0;
+};
+
+static bool tally_reached(Bench& tb, const EngineTally& tally, bool swap) {
+    std::printf("  [%s] %d requests, flag on moved %d, off moved %d, other region %d, reads with flag %d, "
+                "writes without %d, channel stalls %d",
+                tb.test_name.c_str(), tb.received, tally.staging_moved, tally.current_moved, tally.other_staging,
+                tally.staging_read, tally.current_write, tb.channel_stalls);
+    if (swap) std::printf(", in the map across the swap %d", tb.across_swap);
+    std::printf("\n");
+    bool reached = tally.staging_moved > 0 && tally.current_moved > 0 && tally.other_staging > 0 &&
+                   tally.staging_read > 0 && tally.current_write > 0 && (!swap || tb.across_swap > 0) &&
+                   tb.channel_stalls > 0;
+    if (!reached) tb.fail("a request kind was never reached");
+    return reached && tb.sent == tb.received;
+}
+
+static void count_pick(EngineTally& tally, const Bench::Pick& pick, bool in_region, bool moved) {
+    if (pick.use_staging && moved) tally.staging_moved++;
+    if (!pick.use_staging && moved) tally.current_moved++;
+    if (pick.use_staging && !in_region) tally.other_staging++;
+    if (pick.use_staging && !pick.is_write) tally.staging_read++;
+    if (!pick.use_staging && pick.is_write) tally.current_write++;
+}
+
+// The copy read and copy write pattern comes seven times in ten, the crossed pair otherwise.
+static bool engine_direction(Bench& tb, bool use_staging) { return tb.chance(70) ? use_staging : !use_staging; }
+
+// STAGING CHOICE
+// The engine is active on region 2 with a migration state drawn at random every cycle, which the
+// migration map must ignore. Eight rounds at each region size from 2^10 to 2^20 lines draw new
+// tables. Every output channel is ready at random on its own, and full stalls of 1 to 10 cycles come now
+// and then, so a request waits on its own channel while the other one of its stack moves.
+static bool test_engine_choice(Bench& tb) {
+    EngineTally tally;
+    int rounds = 0;
+    for (int size_log2 : {10, 12, 14, 17, 20}) {
+        for (int round = 0; round < 8; round++) {
+            tb.size_log2 = size_log2;
+            tb.base = (size_log2 == 10) ? uint64_t(3) << 10 : uint64_t(1) << size_log2;
+            tb.new_tables(random_moving(tb));
+            tb.ms = MigState{};
+            tb.ms.active = true;
+            tb.ms.region = tb.region;
+            if (round == 0) tb.reset_dut();
+
+            int stall_left = 0;
+            for (int t = 0; t < 120; t++) {
+                tb.ms.bucket = tb.rand_int(0, ENTRIES - 1);
+                tb.ms.done = tb.rng();
+                tb.ms.ptr = uint64_t(tb.rand_int(0, int(tb.offsets()) - 1));
+                tb.ms.hold_valid = tb.chance(50);
+                tb.ms.hold_top = uint64_t(tb.rand_int(0, int(tb.offsets()) - 1));
+                if (stall_left == 0 && tb.chance(4)) stall_left = tb.rand_int(1, 10);
+                tb.out_stall = stall_left > 0;
+                if (stall_left > 0) stall_left--;
+
+                Bench::Pick pick;
+                bool in_region = false;
+                bool moved = false;
+                if (tb.chance(90)) {
+                    in_region = !tb.chance(15);
+                    int b = tb.rand_int(0, ENTRIES - 1);
+                    int size = in_region ? tb.size_log2 : tb.other_size_log2;
+                    uint64_t o = uint64_t(tb.rand_int(0, (1 << (size - 6)) - 1));
+                    bool use_staging = tb.chance(50);
+                    pick = tb.engine_request(in_region, b, o, use_staging, engine_direction(tb, use_staging));
+                    moved = in_region && tb.stage[b] != tb.cur[tb.region][b];
+                }
+                if (tb.step(pick)) count_pick(tally, pick, in_region, moved);
+            }
+            if (!tb.drain()) return false;
+            rounds++;
+        }
+    }
+    std::printf("  [%s] %d rounds\n", tb.test_name.c_str(), rounds);
+    return tally_reached(tb, tally, false);
+}
+
+// ENGINE REQUESTS ACROSS THE SWAP
+// The table swap follows the map swap test's timeline, and the router stalls for 0 to 10 cycles at
+// offsets from 6 cycles before the swap pulse to 2 after it. A request with the flag set ends at its
+// staging entry, which the swap leaves unchanged. A request without it may go to a moving bucket
+// only from the cycle in which the new current table is seen, because the engine never has a copy
+// read in the map at the swap. Before that cycle such a request is sent with the flag set.
+static bool test_engine_swap(Bench& tb) {
+    EngineTally tally;
+    tb.reset_dut();
+    int runs = 0;
+    for (int offset = -6; offset <= 2; offset++) {
+        for (int stall : {0, 1, 2, 3, 4, 5, 6, 8, 10}) {
+            uint64_t moving = random_moving(tb);
+            int last = 63;
+            while (!((moving >> last) & 1)) last--;
+            tb.new_tables(moving);
+            uint64_t ptr = uint64_t(tb.rand_int(1, int(tb.offsets()) - 4));
+            uint64_t hold_top = ptr + uint64_t(tb.rand_int(0, 3));
+
+            tb.ms = MigState{};
+            tb.ms.active = true;
+            tb.ms.region = tb.region;
+            tb.ms.bucket = last;
+            tb.ms.done = ~(uint64_t(1) << last);
+            tb.ms.ptr = ptr;
+            tb.ms.hold_valid = true;
+            tb.ms.hold_top = hold_top;
+
+            const int walk = 12;
+            const int swap_at = walk + 1;
+            const int span = swap_at + 24;
+            for (int t = 0; t < span; t++) {
+                if (t == walk) {
+                    tb.ms.done = ~uint64_t(0);
+                    tb.ms.hold_valid = false;
+                    tb.ms.ptr = hold_top + 1;
+                }
+                if (t == swap_at + 1) {
+                    for (int b = 0; b < ENTRIES; b++) tb.cur[tb.region][b] = tb.stage[b];
+                    tb.swap_cycle = tb.cycle;
+                }
+                if (t == swap_at + 3) tb.ms.active = false;
+                tb.out_stall = (t >= swap_at + offset) && (t < swap_at + offset + stall);
+
+                Bench::Pick pick;
+                bool in_region = false;
+                bool moving_bucket = false;
+                if (tb.chance(90)) {
+                    in_region = !tb.chance(15);
+                    int b = tb.rand_int(0, ENTRIES - 1);
+                    int size = in_region ? tb.size_log2 : tb.other_size_log2;
+                    uint64_t o = uint64_t(tb.rand_int(0, (1 << (size - 6)) - 1));
+                    bool use_staging = tb.chance(50);
+                    moving_bucket = in_region && ((moving >> b) & 1);
+                    if (moving_bucket && !use_staging && t < swap_at + 1) use_staging = true;
+                    pick = tb.engine_request(in_region, b, o, use_staging, engine_direction(tb, use_staging));
+                }
+                if (tb.step(pick)) count_pick(tally, pick, in_region, moving_bucket);
+            }
+            if (!tb.drain()) return false;
+            runs++;
+        }
+    }
+    std::printf("  [%s] %d swaps\n", tb.test_name.c_str(), runs);
+    return tally_reached(tb, tally, true);
+}
+
 typedef bool (*TestFn)(Bench&);
 
 int main(int argc, char** argv) {
@@ -515,9 +749,14 @@ int main(int argc, char** argv) {
         const char* name;
         TestFn fn;
     } cases[] = {
+#ifdef HBC_MAP_MIGRATION
+        {"map_engine_choice", test_engine_choice},
+        {"map_engine_swap", test_engine_swap},
+#else
         {"map_swap", test_swap},
         {"map_start", test_start},
         {"map_large_region", test_large_region},
+#endif
     };
 
     int passed = 0;

@@ -37,7 +37,7 @@ Every test runs in both builds. Staging targets are drawn at random from the slo
 
 ## Address map around a swap or a start
 
-A second testbench drives `hbc_addr_map` alone, with its bound checker, from a scripted migration state that follows the engine cycle by cycle. It builds and runs with the same `make run`. Region 2 migrates and region 5 never does, and both have 16 offsets per bucket. Host reads and writes arrive in most cycles. The router input stalls for 0 to 10 cycles at every offset from 6 cycles before the event to 2 after it, so requests wait in stages 3 and 4 across the event. The bench computes each output's stack, PC, bank, row and column from the location formulas and compares them.
+A second testbench drives `hbc_addr_map` alone, with its bound checker, from a scripted migration state that follows the engine cycle by cycle. It builds and runs with the same `make run`, first as a host pipeline (`MIGRATION` 0) and then as the migration pipeline described below. Region 2 migrates and region 5 never does, and both have 16 offsets per bucket. Host reads and writes arrive in most cycles. The router input stalls for 0 to 10 cycles at every offset from 6 cycles before the event to 2 after it, so requests wait in stages 3 and 4 across the event. The bench computes each output's stack, PC, bank, row and column from the location formulas and compares them.
 
 | test | what it covers |
 |---|---|
@@ -46,3 +46,16 @@ A second testbench drives `hbc_addr_map` alone, with its bound checker, from a s
 | map_large_region | Region 2 is 2^12, 2^14, 2^17 and 2^20 lines in turn, with no migration, so bucket offsets are up to 14 bits and several of their bits fold onto one bucket bit. Every request must end at its current entry. |
 
 The swap and start tests run 81 events each in both builds. The start test leaves far less time between the staging write and the start than the register block allows, so it checks the map alone and not the register lock.
+
+### Migration pipeline
+
+The testbench is also built as the engine's map pipeline of `hbc_top` (`MIGRATION` 1, `HAS_DATA` 1), in both builds. That pipeline has a copy read and a copy write channel per stack and ignores the hold and the done bits. It takes the staging entry only when the engine asks for it with `in_use_staging`, which the engine sets on its copy writes. The bench expects the staging entry when the flag is set and the line is in the region of the staging table (`cfg_mig_region`, region 2), and the current entry otherwise. A read must leave on channel 0 of its stack and a write on channel 1. The ready of each channel is drawn on its own, so a request often waits while the other channel of its stack is ready. In every build the bench also compares each output line with the data sent with the request.
+
+| test | what it covers |
+|---|---|
+| map_engine_choice | Eight rounds at each region size from 2^10 to 2^20 lines, with new tables each round and full stalls of 1 to 10 cycles now and then. The flag is random on requests to regions 2 and 5, and three requests in ten pair it against the direction (a read with the flag, a write without). The migration state is drawn again every cycle and must have no effect. |
+| map_engine_swap | The timeline and stalls of map_swap, with the engine's requests. A flagged request must end at its staging entry, which the swap leaves as it is. An unflagged request goes to a moving bucket only from the first cycle with the new current table, and must end at that table's entry. Before that cycle such a request is sent flagged. |
+
+Each of the two tests counts the kinds of request that left the map and fails if one never did: flagged and unflagged requests to moving buckets, flagged requests to region 5, flagged reads, unflagged writes, waits on a channel while the other one of its stack was ready, and, in the swap test, requests in the map across the swap.
+
+The swap test avoids unflagged requests to moving buckets before the swap because their entry depends on the cycle. Such a request that reads its entries in the cycle before the swap and leaves stage 4 in the next one carries the old current entry, which the map checker flags. The engine never has a copy read in the map at a swap, because the swap follows the admission of the last copy write.
