@@ -330,6 +330,11 @@ the unit when its internals change.
      - hbc_addr_map_cov
      - a host request held at stage 3 of the map by the migration hold
      - internal
+   * - ``cov_reread_at_swap``
+     - hbc_addr_map_cov
+     - a host request waiting in stage 3 of the map reads a new current entry after a table swap,
+       then leaves with its current entry once the swap tail has ended
+     - internal
    * - ``cov_epoch_fence_wait``
      - hbc_migrate_cov
      - the epoch fence waiting on a request of the old epoch

@@ -50,6 +50,14 @@ run ends with `N passed, N failed`. Names carry the prefix `top_mig_` in the lar
 | write_twice | both | every line of 8 moving buckets (4 in the small build) written twice across the migration, bytes 0 to 39 and then 24 to 63, the second after the first one's B | read-back of the whole region |
 | first_line_hammer | both | three migrations that each move bucket 0, its neighbours 1 and 2 (and 3 in the large build) and one more. Port 0 keeps line 0 busy from 300 to 800 cycles before each start until 300 to 600 cycles after its end, with full and partial writes, narrow, WRAP and FIXED bursts, INCR and WRAP bursts over lines 0 to 7 with IDs 0 to 3, and reads | at least 10 write handshakes to line 0 before, during and after each migration, every read against the model, read-back of lines 0 to 7 and the moving buckets after each round and of the region at the end, the migration properties on line 0 |
 
+swap_tail and swap_stream sweep host writes across the table swap. swap_stream also leaves host
+requests waiting in stage 3 of the map across the swap and its two-cycle tail, and
+`cov_reread_at_swap` counts each one that then leaves with the current entry it read again after the
+swap. The map testbench in `dv/mig` leaves the cover module out, so the count comes from the top
+level alone. On seed 1 it is 11 in the small build and 5 in the large. With the reread removed from a
+copy of the map, swap_stream fails in the small build. A write that waited across the swap goes to
+the slot the bucket left, a later read misses it, and the map checker's entry assertion fires.
+
 ## Measurements
 
 `rate_cap` reports the copy rate over the whole migration as lines per cycle, from CNT_MIG_LINES and
