@@ -620,8 +620,8 @@ static void count_pick(EngineTally& tally, const Bench::Pick& pick, bool in_regi
 static bool engine_direction(Bench& tb, bool use_staging) { return tb.chance(70) ? use_staging : !use_staging; }
 
 // STAGING CHOICE
-// The engine is active on region 2 with a migration state drawn at random every cycle, which the
-// migration map must ignore. Eight rounds at each region size from 2^10 to 2^20 lines draw new
+// The engine stays active on region 2, because the map checker takes the staging entry only while
+// it is. The rest of the migration state is drawn every cycle, and the migration map must ignore it. Eight rounds at each region size from 2^10 to 2^20 lines draw new
 // tables. Every output channel is ready at random on its own, and full stalls of 1 to 10 cycles come now
 // and then, so a request waits on its own channel while the other one of its stack moves.
 static bool test_engine_choice(Bench& tb) {

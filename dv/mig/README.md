@@ -53,7 +53,7 @@ The testbench is also built as the engine's map pipeline of `hbc_top` (`MIGRATIO
 
 | test | what it covers |
 |---|---|
-| map_engine_choice | Eight rounds at each region size from 2^10 to 2^20 lines, with new tables each round and full stalls of 1 to 10 cycles now and then. The flag is random on requests to regions 2 and 5, and three requests in ten pair it against the direction (a read with the flag, a write without). The migration state is drawn again every cycle and must have no effect. |
+| map_engine_choice | Eight rounds at each region size from 2^10 to 2^20 lines, with new tables each round and full stalls of 1 to 10 cycles now and then. The flag is random on requests to regions 2 and 5, and three requests in ten pair it against the direction (a read with the flag, a write without). The bucket, pointer, hold and done bits of the migration state are drawn again every cycle and must have no effect. The engine stays active on region 2, because the map checker takes the staging entry only while it is. |
 | map_engine_swap | The timeline and stalls of map_swap, with the engine's requests. A flagged request must end at its staging entry, which the swap leaves as it is. An unflagged request goes to a moving bucket only from the first cycle with the new current table, and must end at that table's entry. Before that cycle such a request is sent flagged. |
 
 Each of the two tests counts the kinds of request that left the map and fails if one never did: flagged and unflagged requests to moving buckets, flagged requests to region 5, flagged reads, unflagged writes, waits on a channel while the other one of its stack was ready, and, in the swap test, requests in the map across the swap.
