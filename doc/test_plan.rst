@@ -28,7 +28,8 @@ Benches
      - large, small
      - named tests in ``mig_tb.cpp``
    * - ``dv/mig`` (map bench)
-     - address map pipeline around a table swap and a migration start
+     - address map pipeline around a table swap and a migration start, as a host pipeline and as
+       the migration pipeline
      - large, small
      - named tests in ``map_swap_tb.cpp``
    * - ``dv/thermal``
@@ -346,6 +347,11 @@ signals inside the unit, and will move with the unit when its internals change.
    * - ``cov_hold_stalls_read``, ``cov_hold_stalls_write``
      - hbc_addr_map_cov
      - a host request held at stage 3 of the map by the migration hold
+     - internal
+   * - ``cov_reread_at_swap``
+     - hbc_addr_map_cov
+     - a host request waiting in stage 3 of the map reads a new current entry after a table swap,
+       then leaves with its current entry once the swap tail has ended
      - internal
    * - ``cov_epoch_fence_wait``
      - hbc_migrate_cov
