@@ -18,6 +18,9 @@ export VERILOG_TOP_PARAMS = $(PARAMS)
 endif
 
 # SYNTHESIS
+# The clock-gate wrapper takes its cell view, so the layout holds the integrated clock gates. The
+# platform lists ICG cells as DONT_USE, which keeps them out of mapping but not an instance.
+export VERILOG_DEFINES    = -D HBC_ICG_CELL
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
