@@ -25,10 +25,10 @@ module hbc_addr_map_cov
   // HOLD ON THE MOVING LINES
   if (!MIGRATION && HAS_DATA) begin : g_write
     cov_hold_stalls_write :
-    cover property (@(posedge clk) valid_s3_q && stage4_hold);
+    cover property (@(posedge clk) disable iff (!rst_n) valid_s3_q && stage4_hold);
   end else if (!MIGRATION) begin : g_read
     cov_hold_stalls_read :
-    cover property (@(posedge clk) valid_s3_q && stage4_hold);
+    cover property (@(posedge clk) disable iff (!rst_n) valid_s3_q && stage4_hold);
   end
 
   // REREAD ACROSS A TABLE SWAP

@@ -5,6 +5,7 @@ module hbc_data_lane_cov
     localparam int unsigned POOL_CNT_W = $clog2(POOL_DEPTH + 1)
 ) (
     input logic                  clk,
+    input logic                  rst_n,
     input logic                  pool_alloc,
     input logic                  pool_near_full,
     input logic [POOL_CNT_W-1:0] pool_used_q
@@ -12,9 +13,9 @@ module hbc_data_lane_cov
 
   // WRITE POOL
   cov_write_pool_full :
-  cover property (@(posedge clk) pool_used_q == POOL_CNT_W'(POOL_DEPTH));
+  cover property (@(posedge clk) disable iff (!rst_n) pool_used_q == POOL_CNT_W'(POOL_DEPTH));
   cov_write_pool_near_full_alloc :
-  cover property (@(posedge clk) pool_near_full && pool_alloc);
+  cover property (@(posedge clk) disable iff (!rst_n) pool_near_full && pool_alloc);
 
 endmodule
 

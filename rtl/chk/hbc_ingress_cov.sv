@@ -6,6 +6,7 @@ module hbc_ingress_cov
     parameter int unsigned ID_W = 8
 ) (
     input logic                  clk,
+    input logic                  rst_n,
     input logic                  axi_awvalid,
     input logic                  axi_awready,
     input logic [AXI_ADDR_W-1:0] axi_awaddr,
@@ -43,55 +44,55 @@ module hbc_ingress_cov
 
   // READ BURSTS
   cov_ar_fixed_narrow :
-  cover property (@(posedge clk) ar_fire && (axi_arburst == BURST_FIXED) && ar_narrow);
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && (axi_arburst == BURST_FIXED) && ar_narrow);
   cov_ar_fixed_unaligned :
-  cover property (@(posedge clk) ar_fire && (axi_arburst == BURST_FIXED) && ar_unaligned);
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && (axi_arburst == BURST_FIXED) && ar_unaligned);
   cov_ar_incr_narrow :
-  cover property (@(posedge clk) ar_fire && (axi_arburst == BURST_INCR) && ar_narrow);
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && (axi_arburst == BURST_INCR) && ar_narrow);
   cov_ar_incr_unaligned :
-  cover property (@(posedge clk) ar_fire && (axi_arburst == BURST_INCR) && ar_unaligned);
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && (axi_arburst == BURST_INCR) && ar_unaligned);
   cov_ar_wrap_narrow :
-  cover property (@(posedge clk) ar_fire && (axi_arburst == BURST_WRAP) && ar_narrow);
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && (axi_arburst == BURST_WRAP) && ar_narrow);
   cov_ar_wrap_unaligned :
-  cover property (@(posedge clk) ar_fire && (axi_arburst == BURST_WRAP) && ar_unaligned);
+  cover property (@(posedge clk) disable iff (!rst_n) ar_fire && (axi_arburst == BURST_WRAP) && ar_unaligned);
 
   // WRITE BURSTS
   cov_aw_fixed_narrow :
-  cover property (@(posedge clk) aw_fire && (axi_awburst == BURST_FIXED) && aw_narrow);
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && (axi_awburst == BURST_FIXED) && aw_narrow);
   cov_aw_fixed_unaligned :
-  cover property (@(posedge clk) aw_fire && (axi_awburst == BURST_FIXED) && aw_unaligned);
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && (axi_awburst == BURST_FIXED) && aw_unaligned);
   cov_aw_incr_narrow :
-  cover property (@(posedge clk) aw_fire && (axi_awburst == BURST_INCR) && aw_narrow);
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && (axi_awburst == BURST_INCR) && aw_narrow);
   cov_aw_incr_unaligned :
-  cover property (@(posedge clk) aw_fire && (axi_awburst == BURST_INCR) && aw_unaligned);
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && (axi_awburst == BURST_INCR) && aw_unaligned);
   cov_aw_wrap_narrow :
-  cover property (@(posedge clk) aw_fire && (axi_awburst == BURST_WRAP) && aw_narrow);
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && (axi_awburst == BURST_WRAP) && aw_narrow);
   cov_aw_wrap_unaligned :
-  cover property (@(posedge clk) aw_fire && (axi_awburst == BURST_WRAP) && aw_unaligned);
+  cover property (@(posedge clk) disable iff (!rst_n) aw_fire && (axi_awburst == BURST_WRAP) && aw_unaligned);
 
   // ERRORS
   cov_err_protocol_rd :
-  cover property (@(posedge clk) err_event.valid && (err_event.kind == ERR_PROTOCOL) && !err_event.is_write);
+  cover property (@(posedge clk) disable iff (!rst_n) err_event.valid && (err_event.kind == ERR_PROTOCOL) && !err_event.is_write);
   cov_err_protocol_wr :
-  cover property (@(posedge clk) err_event.valid && (err_event.kind == ERR_PROTOCOL) && err_event.is_write);
+  cover property (@(posedge clk) disable iff (!rst_n) err_event.valid && (err_event.kind == ERR_PROTOCOL) && err_event.is_write);
   cov_err_isolation_rd :
-  cover property (@(posedge clk) err_event.valid && (err_event.kind == ERR_ISOLATION) && !err_event.is_write);
+  cover property (@(posedge clk) disable iff (!rst_n) err_event.valid && (err_event.kind == ERR_ISOLATION) && !err_event.is_write);
   cov_err_isolation_wr :
-  cover property (@(posedge clk) err_event.valid && (err_event.kind == ERR_ISOLATION) && err_event.is_write);
+  cover property (@(posedge clk) disable iff (!rst_n) err_event.valid && (err_event.kind == ERR_ISOLATION) && err_event.is_write);
   cov_err_region_rd :
-  cover property (@(posedge clk) err_event.valid && (err_event.kind == ERR_REGION) && !err_event.is_write);
+  cover property (@(posedge clk) disable iff (!rst_n) err_event.valid && (err_event.kind == ERR_REGION) && !err_event.is_write);
   cov_err_region_wr :
-  cover property (@(posedge clk) err_event.valid && (err_event.kind == ERR_REGION) && err_event.is_write);
+  cover property (@(posedge clk) disable iff (!rst_n) err_event.valid && (err_event.kind == ERR_REGION) && err_event.is_write);
 
   // ERROR RESPONSES
   cov_r_slverr :
-  cover property (@(posedge clk) axi_rvalid && axi_rready && (axi_rresp == RESP_SLVERR));
+  cover property (@(posedge clk) disable iff (!rst_n) axi_rvalid && axi_rready && (axi_rresp == RESP_SLVERR));
   cov_r_decerr :
-  cover property (@(posedge clk) axi_rvalid && axi_rready && (axi_rresp == RESP_DECERR));
+  cover property (@(posedge clk) disable iff (!rst_n) axi_rvalid && axi_rready && (axi_rresp == RESP_DECERR));
   cov_b_slverr :
-  cover property (@(posedge clk) axi_bvalid && axi_bready && (axi_bresp == RESP_SLVERR));
+  cover property (@(posedge clk) disable iff (!rst_n) axi_bvalid && axi_bready && (axi_bresp == RESP_SLVERR));
   cov_b_decerr :
-  cover property (@(posedge clk) axi_bvalid && axi_bready && (axi_bresp == RESP_DECERR));
+  cover property (@(posedge clk) disable iff (!rst_n) axi_bvalid && axi_bready && (axi_bresp == RESP_DECERR));
 
 endmodule
 

@@ -32,7 +32,7 @@ module hbc_migrate_cov
 
   // EPOCH FENCE
   cov_epoch_fence_wait :
-  cover property (@(posedge clk) fence_busy_q && (old_epoch_busy != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) fence_busy_q && (old_epoch_busy != '0));
 
   // TABLE SWAP WITH THE REGION FULL
   // Full means the old and new tables together leave at most one slot of the budget unused.
@@ -48,9 +48,9 @@ module hbc_migrate_cov
   end
 
   cov_swap_region_full :
-  cover property (@(posedge clk) mig_swap && ((slots_used + COUNT_W'(1)) >= slots_budget));
+  cover property (@(posedge clk) disable iff (!rst_n) mig_swap && ((slots_used + COUNT_W'(1)) >= slots_budget));
   cov_migration_refused :
-  cover property (@(posedge clk) evt_mig_refused);
+  cover property (@(posedge clk) disable iff (!rst_n) evt_mig_refused);
 
 endmodule
 

@@ -32,25 +32,25 @@ module hbc_pc_sched_cov
 
   // ROW COMMANDS
   cov_row_act :
-  cover property (@(posedge clk) row_cmd.valid && (row_cmd.op == ROW_ACT));
+  cover property (@(posedge clk) disable iff (!rst_n) row_cmd.valid && (row_cmd.op == ROW_ACT));
   cov_row_pre :
-  cover property (@(posedge clk) row_cmd.valid && (row_cmd.op == ROW_PRE));
+  cover property (@(posedge clk) disable iff (!rst_n) row_cmd.valid && (row_cmd.op == ROW_PRE));
   cov_row_prea :
-  cover property (@(posedge clk) row_cmd.valid && (row_cmd.op == ROW_PREA));
+  cover property (@(posedge clk) disable iff (!rst_n) row_cmd.valid && (row_cmd.op == ROW_PREA));
   cov_row_refpb :
-  cover property (@(posedge clk) row_cmd.valid && (row_cmd.op == ROW_REFPB));
+  cover property (@(posedge clk) disable iff (!rst_n) row_cmd.valid && (row_cmd.op == ROW_REFPB));
   cov_row_refab :
-  cover property (@(posedge clk) row_cmd.valid && (row_cmd.op == ROW_REFAB));
+  cover property (@(posedge clk) disable iff (!rst_n) row_cmd.valid && (row_cmd.op == ROW_REFAB));
 
   // Every REFab is forced, so this one asks for requests left waiting behind it.
   cov_refab_forced_queued :
-  cover property (@(posedge clk) evt_refab && (entry_valid_q != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) evt_refab && (entry_valid_q != '0));
 
   // QUEUE AND POOL
   cov_queue_full :
-  cover property (@(posedge clk) entry_valid_q == '1);
+  cover property (@(posedge clk) disable iff (!rst_n) entry_valid_q == '1);
   cov_write_pool_near_full :
-  cover property (@(posedge clk) pool_near_full && wr_cand);
+  cover property (@(posedge clk) disable iff (!rst_n) pool_near_full && wr_cand);
 
   // MODE SWITCHES
   logic   to_write_plain;
@@ -64,30 +64,30 @@ module hbc_pc_sched_cov
   assign level_low      = (write_level <= WATER_W'(cfg_sched.write_low));
 
   cov_to_write_high :
-  cover property (@(posedge clk) to_write_plain && level_high);
+  cover property (@(posedge clk) disable iff (!rst_n) to_write_plain && level_high);
   cov_to_write_pool :
-  cover property (@(posedge clk) to_write_plain && !level_high && pool_near_full);
+  cover property (@(posedge clk) disable iff (!rst_n) to_write_plain && !level_high && pool_near_full);
   cov_to_write_no_read :
-  cover property (@(posedge clk) to_write_plain && !level_high && !pool_near_full && !s1_rd_live_q);
+  cover property (@(posedge clk) disable iff (!rst_n) to_write_plain && !level_high && !pool_near_full && !s1_rd_live_q);
   cov_to_write_aged :
-  cover property (@(posedge clk) !mode_write_q && aged_write);
+  cover property (@(posedge clk) disable iff (!rst_n) !mode_write_q && aged_write);
   cov_to_read_empty :
-  cover property (@(posedge clk) to_read_plain && (write_level == '0));
+  cover property (@(posedge clk) disable iff (!rst_n) to_read_plain && (write_level == '0));
   cov_to_read_stalled :
-  cover property (@(posedge clk) to_read_plain && (write_level != '0) && write_stalled);
+  cover property (@(posedge clk) disable iff (!rst_n) to_read_plain && (write_level != '0) && write_stalled);
   cov_to_read_low :
-  cover property (@(posedge clk) to_read_plain && (write_level != '0) && !write_stalled
+  cover property (@(posedge clk) disable iff (!rst_n) to_read_plain && (write_level != '0) && !write_stalled
                                  && !pool_near_full && level_low);
   cov_to_read_no_write :
-  cover property (@(posedge clk) to_read_plain && !write_stalled && !pool_near_full && !level_low
+  cover property (@(posedge clk) disable iff (!rst_n) to_read_plain && !write_stalled && !pool_near_full && !level_low
                                  && !s1_wr_live_q && s1_rd_live_q);
   cov_to_read_aged :
-  cover property (@(posedge clk) mode_write_q && aged_read);
+  cover property (@(posedge clk) disable iff (!rst_n) mode_write_q && aged_read);
 
   // AGE CAP
   // While an entry is aged only aged entries are eligible, so this command is an aged one.
   cov_age_cap :
-  cover property (@(posedge clk) s1_any_aged_q && col_cmd.valid);
+  cover property (@(posedge clk) disable iff (!rst_n) s1_any_aged_q && col_cmd.valid);
 
   // ROW HITS AGAINST A DUE REFRESH
   logic signed [CMP_W-1:0] col_owed;
@@ -115,7 +115,7 @@ module hbc_pc_sched_cov
   end
 
   cov_hit_stream_refresh_due :
-  cover property (@(posedge clk) col_due && (col_cmd.bank == streak_bank_q) && (streak_q >= 3'd3));
+  cover property (@(posedge clk) disable iff (!rst_n) col_due && (col_cmd.bank == streak_bank_q) && (streak_q >= 3'd3));
 
 endmodule
 

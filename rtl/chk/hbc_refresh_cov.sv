@@ -21,11 +21,11 @@ module hbc_refresh_cov
 
   // PULL-IN AND POSTPONEMENT
   cov_refpb_pullin :
-  cover property (@(posedge clk) ref_issue && (ref_op == ROW_REFPB) && (scan_owed <= CMP_W'(signed'(0))));
+  cover property (@(posedge clk) disable iff (!rst_n) ref_issue && (ref_op == ROW_REFPB) && (scan_owed <= CMP_W'(signed'(0))));
   cov_refpb_postponed_busy :
-  cover property (@(posedge clk) ref_enable && !force_q && scan_busy && (scan_owed > CMP_W'(signed'(0))));
+  cover property (@(posedge clk) disable iff (!rst_n) ref_enable && !force_q && scan_busy && (scan_owed > CMP_W'(signed'(0))));
   cov_refpb_postpone_limit_busy :
-  cover property (@(posedge clk) ref_enable && scan_busy && (scan_owed >= signed'(CMP_W'(postpone_limit))));
+  cover property (@(posedge clk) disable iff (!rst_n) ref_enable && scan_busy && (scan_owed >= signed'(CMP_W'(postpone_limit))));
 
   // HOT CROSSING AT THE LIMIT
   // The slice does not see the hot flag, so a crossing is read from the tick spacing. A gap
@@ -59,7 +59,7 @@ module hbc_refresh_cov
   end
 
   cov_hot_at_postpone_limit :
-  cover property (@(posedge clk) ref_tick && all_at_limit_q && (last_gap_q != '0)
+  cover property (@(posedge clk) disable iff (!rst_n) ref_tick && all_at_limit_q && (last_gap_q != '0)
                                  && ((18'(gap_q) << 2) < ((18'(last_gap_q) << 1) + 18'(last_gap_q))));
 
 endmodule

@@ -5,6 +5,10 @@ module hbc_top_cov
     input logic clk
 );
 
+  logic rst_n;
+
+  assign rst_n = hbc_top.rst_core_n;
+
   // SAME-CYCLE READ AND WRITE ON THE MOVING LINES
   logic [NUM_PORTS-1:0] rd_held;
   logic [NUM_PORTS-1:0] wr_held;
@@ -17,7 +21,7 @@ module hbc_top_cov
   end
 
   cov_same_cycle_rw_hold :
-  cover property (@(posedge clk) (rd_held != '0) && (wr_held != '0));
+  cover property (@(posedge clk) disable iff (!rst_n) (rd_held != '0) && (wr_held != '0));
 
 endmodule
 
