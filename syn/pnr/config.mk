@@ -39,6 +39,14 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# PINS
+# A unit that takes whole configuration tables has several thousand ports, more than the edge of a
+# die sized by its cells can hold at two tracks per pin on M4 and M5. Such a unit is given more pin
+# layers, a one-track spacing and a lower utilization on the command line.
+export IO_PLACER_H     ?= M4
+export IO_PLACER_V     ?= M5
+export PLACE_PINS_ARGS ?=
+
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
