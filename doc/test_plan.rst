@@ -36,6 +36,10 @@ Benches
      - rebalancer temperature path and one refresh tick generator per stack
      - large, small
      - named tests in ``thermal_tb.cpp``
+   * - ``dv/rebal``
+     - rebalancer in automatic mode, with a model of the migration engine at its ports
+     - large, small
+     - named tests in ``rebal_tb.cpp``
    * - ``dv/top``
      - whole block, transaction-level model self-test
      - large, small
@@ -178,6 +182,57 @@ test adds to these checks.
 The scheduler's age cap, row-hit-first selection and read/write batching have no rule at the
 ports beyond order and timing, so the top level runs them only under the checks above, with the
 reset and programmed SCHED_CTRL values (timing_registers). Their own rules are checked in ``dv/sched``.
+
+Rebalancer walk
+---------------
+
+The automatic table walk is tested on its own in ``dv/rebal``. A model of the walk, written from
+the Migration section and the register tables of the interface specification, gives for each visit
+the source and target stack, the entries that move, their slots and whether the visit must report
+a full target. The bench checks every visit against it, together with the 64 staging writes before
+the start, nothing while a migration runs or with automatic mode off, one turn per enabled region,
+and the table at which each walk comes to rest. The bench README lists the stimulus of each test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - test
+     - builds
+     - what it adds
+   * - hot_to_floor
+     - large
+     - the floor share, the return to the home shares, nothing with both stacks hot, a warm code inside the hysteresis
+   * - target_slots
+     - large
+     - the lowest free slot with scattered slots, budgets cut under slots in use and above 128, a full target reported at every visit
+   * - interval
+     - large
+     - visits at one steady period of at least REBAL_INTERVAL, one per turn with three regions
+   * - in_turn
+     - large
+     - up to eight regions walking at once, each to its own table, none passed over
+   * - busy
+     - large
+     - migrations longer than the interval, software migrations that swap a table under automatic mode
+   * - visit_cut
+     - large
+     - automatic mode off, reset and region reload at six points of a visit, no start after a cut
+   * - random
+     - large, small
+     - every visit against the model under random changes of every input
+   * - one_stack
+     - small
+     - no staging write with one stack
+
+The specification leaves some results open, and there the bench checks only the weaker rule:
+
+* whether REBAL_INTERVAL counts from the start or the end of a visit and whether it runs during a
+  migration, so only a gap shorter than the interval fails and the period is bounded loosely,
+* a target with fewer free slots than entries to move,
+* no stack hot with home shares that do not add up to 64, or with a home share below the floor share,
+* whether a visit with nothing to move reports a full target,
+* the order of the staging writes, and a visit whose region or inputs change while it runs.
 
 Model build
 -----------
@@ -403,4 +458,5 @@ Every design unit is at 100% except three.
 * hbc_migrate (50 of 51 lines, 67 of 68 branches). The ``default`` arm of the phase case is never
   run.
 * hbc_rebalancer (28 of 31 lines, 57 of 58 branches). The two aborts of a region visit and the
-  ``default`` arm of its state case are never run.
+  ``default`` arm of its state case are never run. This run came before ``dv/rebal``, which runs
+  both aborts (30 of 31 lines and 57 of 58 branches from that bench alone, seed 1).
