@@ -79,7 +79,7 @@ covers the finding. Test names are those printed by ``make test`` unless a make 
      - Under uniformly random reads the share that finds its bank refreshing equals the refresh duty (about 8% at the hot rate with HBM3-class tRFCpb), so at light load p99 rises by about 20% to 30%.
      - high
      - No scheduling order removes it. Refresh goes to idle banks, ready reads return oldest first, and the target is measured on the bandwidth workload it is paired with. The light-load figure is reported beside it, and a miss is listed as a known issue.
-     - perf_full (p99 0% above refresh off) and perf_half (+20%, listed as a known issue)
+     - perf_full (p99 +2.8%, checked), perf_half_p99 (+21%) and refresh_spread_p99 (+34% at 0.4 load), both listed as known failures
 
 Later review cases
 ------------------

@@ -240,7 +240,17 @@ struct SpreadRun {
   uint64_t refreshed_while_waiting = 0;  // reads whose bank got a REFpb 20 or more cycles after their AR
   uint64_t reads = 0;
   double r_rate = 0;
+  int run_max_refreshing = 0;  // from power-up to the end of the drain
+  int refreshing_bound = 0;
 };
+
+// Banks of a PC that may be inside tRFCpb at once. Two refresh timers allow two, and the pace
+// credits allow 2 + ceil(tRFCpb / P), with the hot pace P giving the larger count.
+int refreshing_bound(const TopBench& tb) {
+  const int pace = std::max(tb.trefi / 32, 1);
+  const int credit_bound = 2 + (tb.timing.rfcpb + pace - 1) / pace;
+  return std::min(2, credit_bound);
+}
 
 SpreadRun spread_run(const std::string& name, uint64_t seed, bool refresh_on, double load,
                      std::vector<std::string>& problems) {
@@ -312,7 +322,7 @@ SpreadRun spread_run(const std::string& name, uint64_t seed, bool refresh_on, do
   tb.run(window);
   tb.on_cycle = nullptr;
 
-  // peaks inside the window only, because an idle PC refreshes every bank at once after power-up
+  // window figures, the bound itself is checked over the whole run
   uint64_t half = 0, total = 0;
   for (size_t g = 0; g < tb.pcs.size(); g++) {
     int peak = 0;
@@ -328,6 +338,8 @@ SpreadRun spread_run(const std::string& name, uint64_t seed, bool refresh_on, do
   out.share_half_refreshing = total ? double(half) / double(total) : 0.0;
   tb.drain();
   tb.final_checks();
+  out.refreshing_bound = refreshing_bound(tb);
+  for (const auto& pc : tb.pcs) out.run_max_refreshing = std::max(out.run_max_refreshing, pc->max_refreshing());
   for (const auto& f : tb.failures) problems.push_back(name + ": " + f);
   uint64_t r_beats = 0;
   for (auto& host : tb.hosts) {
@@ -338,7 +350,7 @@ SpreadRun spread_run(const std::string& name, uint64_t seed, bool refresh_on, do
   return out;
 }
 
-void spread_pair(TopBench& tb, double load, std::vector<std::string>& notes) {
+void spread_pair(TopBench& tb, double load, bool p99_checked, std::vector<std::string>& notes) {
   std::vector<std::string> problems;
   SpreadRun hot = spread_run("refresh_spread", tb.seed, true, load, problems);
   SpreadRun off = spread_run("refresh_spread", tb.seed, false, load, problems);
@@ -347,14 +359,21 @@ void spread_pair(TopBench& tb, double load, std::vector<std::string>& notes) {
   char text[600];
   std::snprintf(text, sizeof text,
                 "hot refresh at %.2f reads and %.2f writes per port per cycle: most banks inside tRFCpb at once %d of 16 "
-                "(mean over PCs of the per-PC peak %.1f), %.1f%% of PC-cycles with 8 or more refreshing, longest read "
-                "wait on a refreshing bank %llu cycles (p99 %llu), %llu of %llu reads saw their bank get a REFpb 20 or "
-                "more cycles after their AR",
-                load, load / 2, hot.max_refreshing, hot.mean_max_refreshing, 100.0 * hot.share_half_refreshing,
+                "in the window and %d over the run, bound %d (mean over PCs of the per-PC peak %.1f), %.1f%% of "
+                "PC-cycles with 8 or more refreshing, longest read wait on a refreshing bank %llu cycles (p99 %llu), "
+                "%llu of %llu reads saw their bank get a REFpb 20 or more cycles after their AR",
+                load, load / 2, hot.max_refreshing, hot.run_max_refreshing, hot.refreshing_bound,
+                hot.mean_max_refreshing, 100.0 * hot.share_half_refreshing,
                 (unsigned long long)hot.longest_refresh_wait, (unsigned long long)hot.refresh_wait.percentile(99),
                 (unsigned long long)hot.refreshed_while_waiting, (unsigned long long)hot.reads);
   std::printf("  %s\n", text);
   notes.push_back(text);
+  for (const SpreadRun* run : {&hot, &off}) {
+    if (run->run_max_refreshing <= run->refreshing_bound) continue;
+    std::snprintf(text, sizeof text, "%d banks of one PC inside tRFCpb at once at %.2f load with refresh %s, at most %d",
+                  run->run_max_refreshing, load, run == &hot ? "hot" : "off", run->refreshing_bound);
+    tb.fail(text);
+  }
 
   hot.latency.print_histogram("read latency, refresh at the hot rate");
   off.latency.print_histogram("read latency, refresh off");
@@ -369,13 +388,23 @@ void spread_pair(TopBench& tb, double load, std::vector<std::string>& notes) {
   std::printf("  %s\n", text);
   notes.push_back(text);
   if (hot.latency.count() < 1000 || off.latency.count() < 1000) tb.fail("fewer than 1000 reads measured in a run");
+  if (p99_checked && !met) {
+    char figure[120];
+    std::snprintf(figure, sizeof figure, "p99 read latency at %.2f load more than 15%% above refresh off", load);
+    tb.fail(figure);
+  }
 }
 
+// refresh_spread_p99 runs the same pairs with the p99 figure checked. Its miss at 0.4 load is
+// listed as a known issue, and refresh_spread still fails on any other fault.
 void test_refresh_spread(TopBench& tb, std::vector<std::string>& notes) {
-  spread_pair(tb, 0.4, notes);
-  spread_pair(tb, 0.7, notes);
-  notes.push_back("the interface specification states no bound on the banks of a PC refreshing at once, so these "
-                  "figures are reported and not checked");
+  spread_pair(tb, 0.4, false, notes);
+  spread_pair(tb, 0.7, false, notes);
+}
+
+void test_refresh_spread_p99(TopBench& tb, std::vector<std::string>& notes) {
+  spread_pair(tb, 0.4, true, notes);
+  spread_pair(tb, 0.7, true, notes);
 }
 
 // RESET WITH THE DRAM LEFT RUNNING
@@ -502,6 +531,7 @@ void test_tick_hot_late(TopBench& tb, std::vector<std::string>& notes) {
 const ExtraTestRegistration registrations[] = {
     ExtraTest{"isolation_revoke", test_isolation_revoke, 3, false},
     ExtraTest{"refresh_spread", test_refresh_spread, 3, true},
+    ExtraTest{"refresh_spread_p99", test_refresh_spread_p99, 3, true},
     ExtraTest{"reset_keeps_dram", test_reset_keeps_dram, 3, false},
     ExtraTest{"tick_hot_late", test_tick_hot_late, 3, false},
 };

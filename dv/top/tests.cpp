@@ -1133,14 +1133,17 @@ PerfRun perf_run(const std::string& name, uint64_t seed, bool refresh_on, double
   return out;
 }
 
-void report_perf(const char* title, bool met, const std::string& figure, TestResult& result) {
-  char line[300];
+// A checked figure fails the test when it is missed, and a reported one is printed only.
+void report_perf(TopBench& tb, const char* title, bool met, bool checked, const std::string& figure,
+                 TestResult& result) {
+  char line[600];
   std::snprintf(line, sizeof line, "%s %s: %s", met ? "MET" : "MISSED", title, figure.c_str());
   std::printf("  %s\n", line);
   result.notes.push_back(line);
+  if (checked && !met) tb.fail(std::string("target missed, ") + title);
 }
 
-void test_perf(TopBench& tb, TestResult& result, double load) {
+void test_perf(TopBench& tb, TestResult& result, double load, bool p99_checked) {
   std::vector<std::string> problems;
   const std::string label = load >= 1.0 ? "full" : "half";
   PerfRun hot = perf_run("perf_" + label, tb.seed, true, load, problems);
@@ -1161,8 +1164,8 @@ void test_perf(TopBench& tb, TestResult& result, double load) {
       r_min = std::min(r_min, hot.r_rate[p]);
       w_min = std::min(w_min, hot.w_rate[p]);
     }
-    report_perf("bandwidth, R >= 0.9 and W >= 0.45 beats per cycle on every port, hot refresh",
-                r_min >= 0.9 && w_min >= 0.45, figure, result);
+    report_perf(tb, "bandwidth, R >= 0.9 and W >= 0.45 beats per cycle on every port, hot refresh",
+                r_min >= 0.9 && w_min >= 0.45, true, figure, result);
   }
   hot.latency.print_histogram("read latency, refresh at the hot rate (" + label + " load)");
   off.latency.print_histogram("read latency, refresh off (" + label + " load)");
@@ -1172,12 +1175,16 @@ void test_perf(TopBench& tb, TestResult& result, double load) {
   std::snprintf(figure, sizeof figure, "p99 %.0f cycles hot against %.0f off (%+.1f%%), mean %.1f against %.1f",
                 p99_hot, p99_off, p99_off > 0 ? 100.0 * (p99_hot / p99_off - 1.0) : 0.0, hot.latency.mean(),
                 off.latency.mean());
-  report_perf(("p99 read latency at " + label + " load, no more than 15% above refresh off").c_str(),
-              p99_hot <= 1.15 * p99_off, figure, result);
+  const bool p99_met = hot.latency.count() > 0 && off.latency.count() > 0 && p99_hot <= 1.15 * p99_off;
+  report_perf(tb, ("p99 read latency at " + label + " load, no more than 15% above refresh off").c_str(), p99_met,
+              p99_checked, figure, result);
 }
 
-void test_perf_full(TopBench& tb, TestResult& result) { test_perf(tb, result, 1.0); }
-void test_perf_half(TopBench& tb, TestResult& result) { test_perf(tb, result, 0.5); }
+// perf_half_p99 runs perf_half again with the p99 figure checked. Its miss is listed as a known
+// issue, and perf_half still fails on any other fault.
+void test_perf_full(TopBench& tb, TestResult& result) { test_perf(tb, result, 1.0, true); }
+void test_perf_half(TopBench& tb, TestResult& result) { test_perf(tb, result, 0.5, false); }
+void test_perf_half_p99(TopBench& tb, TestResult& result) { test_perf(tb, result, 0.5, true); }
 
 struct TestEntry {
   const char* name;
@@ -1207,6 +1214,7 @@ const std::vector<TestEntry>& registry() {
       {"migration_live", test_migration_live, false},
       {"perf_full", test_perf_full, true},
       {"perf_half", test_perf_half, true},
+      {"perf_half_p99", test_perf_half_p99, true},
   };
   return tests;
 }

@@ -60,10 +60,21 @@ so its bytes are left unchecked afterwards.
 `perf_full` and `perf_half` run the uniformly random 64-byte workload (two reads for every write,
 all ports) twice on one seed, with refresh at the hot rate and with CTRL bit 0 clear. They report
 the R and W beats per cycle of every port over the measurement window and the p99 read latency
-from AR handshake to the last R beat, with a histogram. A missed target prints MISSED with the
-figure and does not fail the test.
+from AR handshake to the last R beat, with a histogram. Every figure prints MET or MISSED. A missed
+figure fails perf_full, and perf_half only reports its p99 figure. `refresh_spread` runs the same
+kind of pair with single-line bursts at 0.4 and 0.7 reads per port per cycle.
 
-| test | workload | targets |
-|---|---|---|
-| perf_full | one read and half a write offered per port per cycle | R >= 0.9, W >= 0.45 on every port; p99 hot within 15% of p99 off |
-| perf_half | half of that | p99 hot within 15% of p99 off (reported) |
+The requirements state the p99 target without a load, and it is missed at partial load. We keep
+perf_half and refresh_spread passing on their other checks and add `perf_half_p99` and
+`refresh_spread_p99`, which run the same pairs on the same seeds with the p99 figure checked. They
+are listed in `dv/known_failures.txt` for the large build, so `make test` prints them as known
+issues and does not fail on them. A fault other than the p99 miss also fails the unlisted test of
+the pair. The small build meets the p99 target in refresh_spread_p99.
+
+| test | workload | checked | reported |
+|---|---|---|---|
+| perf_full | one read and half a write offered per port per cycle | R >= 0.9 and W >= 0.45 on every port, p99 hot no more than 15% above p99 off | histograms |
+| perf_half | half of that | | p99 hot against off |
+| perf_half_p99 | as perf_half | p99 hot no more than 15% above p99 off (known failure) | |
+| refresh_spread | 0.4 and 0.7 reads and half as many writes per port per cycle | banks of one PC inside tRFCpb at once, over every run from power-up, against the bound in Refresh of the interface specification, and 1,000 reads or more per run | p99 hot against off, banks refreshing in the window, read waits on refreshing banks |
+| refresh_spread_p99 | as refresh_spread | as refresh_spread, and p99 hot no more than 15% above p99 off at both loads (known failure in the large build) | |
