@@ -36,8 +36,17 @@ Benches
      - large, small
      - ``dv/tests/cases/top_mig_tests.txt``
 
-``make test`` runs every bench and ends with ``N passed, N failed``. The perf tests (perf_full and
-perf_half) also print the bandwidth and latency figures of the requirements as MET or MISSED.
+``make test`` runs every bench and ends with ``N passed, N failed``. The measurement tests print
+the bandwidth, latency and migration figures of the requirements as MET or MISSED. A missed target
+fails perf_full and rate_cap. perf_half and refresh_spread only report their p99 figures, and
+perf_half_p99 and refresh_spread_p99 run the same workloads with those figures checked.
+
+A test that fails today stays in the suite and is listed in ``dv/known_failures.txt`` with its
+reason. The first word of a line is the test name as ``make test`` prints it, so
+``large.refresh_spread_p99`` covers the large build alone. ``dv/run_all.sh`` counts a FAIL line
+that contains a listed name as a whole word as a known issue. It prints each such line and the
+closing count of known issues, but does not count them as failures, so ``make test`` passes with
+them. A listed test that passes counts as passed.
 
 Features at the top level
 -------------------------
@@ -152,11 +161,14 @@ test adds to these checks.
      - swap_region_full, reset_during
      - refused codes, the moves through the one free slot, reset values
    * - thermal interleave and live rebalancing
-     - auto_hot, auto_no_slot (large build)
-     - the expected table after every rebalancer step, the floor share, INT_STATUS bit 3
+     - auto_hot, auto_hot_wide, auto_no_slot (large build)
+     - the expected table after every rebalancer step, the floor share, INT_STATUS bit 3, entries in slots 64 to 127 with budgets of 128
    * - bandwidth and p99 latency targets, migration share
-     - perf_full, perf_half, refresh_spread, rate_cap
-     - reported as MET or MISSED
+     - perf_full, rate_cap, perf_half_p99 and refresh_spread_p99 (known failures)
+     - R and W beats per port, p99 with hot refresh against refresh off on the same seed, copy rate and host beats lost
+   * - p99 latency at partial load, reported only
+     - perf_half, refresh_spread
+     - p99 with hot refresh against refresh off at 0.5, 0.4 and 0.7 load
 
 The scheduler's age cap, row-hit-first selection and read/write batching have no rule at the
 ports beyond order and timing, so the top level runs them only under the checks above, with the

@@ -33,6 +33,7 @@ constexpr int kDevLineW = kDevGranW + kGranLineW;
 constexpr int kStackLineW = kPcW + 4 + 15 + 4;
 constexpr int kNumRegions = 8;
 constexpr int kTableEntries = 64;
+constexpr int kSlotsPerStack = 128;
 constexpr int kBoffW = kDevLineW - 6;
 constexpr int kRegionMinLog2 = 10;
 constexpr int kReadLatency = 12;

@@ -114,7 +114,7 @@ void test_status_walk(TopBench& tb, std::vector<std::string>& notes) {
 // slots run out, while region 0 is left as it is. Both are reported in INT_STATUS bit 3.
 std::vector<TlmEntry> move_to_free(const std::vector<TlmEntry>& table, int source, int target, int moves, int budget) {
   std::vector<TlmEntry> next = table;
-  std::vector<bool> used(128, false);
+  std::vector<bool> used(kSlotsPerStack, false);
   for (const TlmEntry& e : table) {
     if (e.stack == target) used[size_t(e.slot)] = true;
   }
@@ -132,10 +132,7 @@ std::vector<TlmEntry> move_to_free(const std::vector<TlmEntry>& table, int sourc
 
 std::vector<TlmEntry> read_table(TopBench& tb, int region) {
   std::vector<TlmEntry> seen(kTableEntries);
-  for (int i = 0; i < kTableEntries; i++) {
-    const uint32_t v = raw_read(tb, table_addr(region, i));
-    seen[size_t(i)] = {int((v >> 8) & 1), int(v & 127)};
-  }
+  for (int i = 0; i < kTableEntries; i++) seen[size_t(i)] = entry_of_word(raw_read(tb, table_addr(region, i)));
   return seen;
 }
 

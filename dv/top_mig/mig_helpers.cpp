@@ -293,12 +293,12 @@ void check_start_refused(TopBench& tb, const MigRun& run, int code) {
 }
 
 std::vector<int> unused_slots(const TlmConfig& cfg, int region, int stack) {
-  std::vector<bool> used(64, false);
+  std::vector<bool> used(kSlotsPerStack, false);
   for (int i = 0; i < kTableEntries; i++) {
     if (cfg.table[region][i].stack == stack) used[size_t(cfg.table[region][i].slot)] = true;
   }
   std::vector<int> free;
-  for (int s = 0; s < cfg.region_stack[region][stack].budget && s < 64; s++) {
+  for (int s = 0; s < cfg.region_stack[region][stack].budget && s < kSlotsPerStack; s++) {
     if (!used[size_t(s)]) free.push_back(s);
   }
   return free;
@@ -315,7 +315,8 @@ void make_room(TopBench& tb, MigSetup& setup, const std::vector<int>& moving) {
 
   // paired dummies sit on the slot of their moving bucket, the others each alone on a slot no
   // real bucket uses
-  std::vector<bool> real(64, false), taken(64, false);
+  const int slots = std::min(cfg.region_stack[0][0].budget, kSlotsPerStack);
+  std::vector<bool> real(kSlotsPerStack, false), taken(kSlotsPerStack, false);
   for (int i = 0; i < kTableEntries; i++) {
     if (!setup.dummy.count(i)) real[size_t(cfg.table[0][i].slot)] = true;
   }
@@ -326,7 +327,7 @@ void make_room(TopBench& tb, MigSetup& setup, const std::vector<int>& moving) {
     if (!real[size_t(own)] && !taken[size_t(own)]) {
       desired[j] = own;
     } else {
-      for (int slot = 0; slot < 64 && desired[j] < 0; slot++) {
+      for (int slot = 0; slot < slots && desired[j] < 0; slot++) {
         if (!real[size_t(slot)] && !taken[size_t(slot)]) desired[j] = slot;
       }
     }

@@ -29,6 +29,7 @@ inline uint32_t region_cfg_addr(int region) { return 0x1004 + 0x20 * uint32_t(re
 inline uint32_t table_addr(int region, int entry) { return 0x4000 + 0x100 * uint32_t(region) + 4 * uint32_t(entry); }
 inline uint32_t staging_addr(int entry) { return 0x4800 + 4 * uint32_t(entry); }
 inline uint32_t entry_word(const TlmEntry& e) { return uint32_t(e.slot) | (uint32_t(e.stack) << 8); }
+inline TlmEntry entry_of_word(uint32_t word) { return {int((word >> 8) & 1), int(word & 127)}; }
 inline bool same_entry(const TlmEntry& a, const TlmEntry& b) { return a.stack == b.stack && a.slot == b.slot; }
 
 // REGION UNDER MIGRATION

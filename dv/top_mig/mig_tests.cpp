@@ -20,10 +20,12 @@ struct TestResult {
 
 using TestFunction = std::function<void(TopBench&, TestResult&)>;
 
-void report(TestResult& result, bool met, const std::string& title, const std::string& figure) {
+// A missed target fails the test as well as printing MISSED.
+void report(TopBench& tb, TestResult& result, bool met, const std::string& title, const std::string& figure) {
   const std::string line = std::string(met ? "MET " : "MISSED ") + title + ": " + figure;
   std::printf("  %s\n", line.c_str());
   result.notes.push_back(line);
+  if (!met) tb.fail("target missed, " + title);
 }
 
 std::string fixed(double value, int digits = 3) {
@@ -736,7 +738,8 @@ void test_rate_cap(TopBench& tb, TestResult& result) {
   for (const auto& p : problems) tb.fail(p);
   if (!tb.ok()) return;
 
-  report(result, idle.copy_rate <= 0.10 && loaded.copy_rate <= 0.10,
+  const bool copy_met = idle.copy_rate > 0 && loaded.copy_rate > 0 && idle.copy_rate <= 0.10 && loaded.copy_rate <= 0.10;
+  report(tb, result, copy_met,
          "migration copy traffic no more than 10% of one port (0.10 lines per cycle), reset rate cap",
          fixed(idle.copy_rate, 4) + " lines per cycle idle (" + std::to_string(idle.copy_lines) + " lines in " +
              std::to_string(idle.copy_cycles) + " cycles), " + fixed(loaded.copy_rate, 4) + " under full host load");
@@ -753,7 +756,7 @@ void test_rate_cap(TopBench& tb, TestResult& result) {
   const double r_loss = r_plain - r_loaded, w_loss = w_plain - w_loaded;
   // a clear gain with the migration running means the two runs did not see the same load
   const bool comparable = r_loss > -0.05 && w_loss > -0.05;
-  report(result, comparable && r_loss <= 0.10 && w_loss <= 0.10,
+  report(tb, result, comparable && r_loss <= 0.10 && w_loss <= 0.10,
          "host bandwidth lost to the migration no more than 10% of one port",
          std::string(comparable ? "" : "runs not comparable, ") + "R " + fixed(r_loss) + " and W " + fixed(w_loss) +
              " beats per cycle over all ports (" +
@@ -767,15 +770,16 @@ void test_rate_cap(TopBench& tb, TestResult& result) {
 std::vector<TlmEntry> rebalance_once(const std::vector<TlmEntry>& table, int source, int target, int moves,
                                      int target_budget) {
   std::vector<TlmEntry> next = table;
-  std::vector<bool> used(64, false);
+  std::vector<bool> used(kSlotsPerStack, false);
   for (const TlmEntry& e : table) {
     if (e.stack == target) used[size_t(e.slot)] = true;
   }
+  const int budget = std::min(target_budget, kSlotsPerStack);
   for (int i = 0; i < kTableEntries && moves > 0; i++) {
     if (table[size_t(i)].stack != source) continue;
     int slot = 0;
-    while (slot < target_budget && used[size_t(slot)]) slot++;
-    if (slot >= target_budget) break;
+    while (slot < budget && used[size_t(slot)]) slot++;
+    if (slot >= budget) break;
     used[size_t(slot)] = true;
     next[size_t(i)] = {target, slot};
     moves--;
@@ -824,10 +828,7 @@ bool follow_rebalancer(TopBench& tb, const std::vector<std::vector<TlmEntry>>& s
     tb.run(200);
     if (raw_read(tb, kRegMigStatus) & 1) continue;
     std::vector<TlmEntry> seen(kTableEntries);
-    for (int i = 0; i < kTableEntries; i++) {
-      const uint32_t v = raw_read(tb, table_addr(0, i));
-      seen[size_t(i)] = {int((v >> 8) & 1), int(v & 63)};
-    }
+    for (int i = 0; i < kTableEntries; i++) seen[size_t(i)] = entry_of_word(raw_read(tb, table_addr(0, i)));
     size_t match = position;
     while (match < sequence.size() && !tables_equal(seen, sequence[match])) match++;
     if (match == sequence.size()) {
@@ -841,9 +842,18 @@ bool follow_rebalancer(TopBench& tb, const std::vector<std::vector<TlmEntry>>& s
   return tb.ok();
 }
 
-void test_auto_hot(TopBench& tb, TestResult& result) {
+// With wide set, both budgets are 128 and every entry starts in slots 64 to 127 (stack 0 at 96 and
+// up, stack 1 at 64 and up). The lowest unused slot of the cool stack is then 0, while a rebalancer
+// that dropped slot bit 6 would see slots 0 to 31 of stack 1 in use and pick 32 and up.
+void auto_hot_run(TopBench& tb, TestResult& result, bool wide) {
   tb.power_up();
-  MigSetup setup = mig_setup(tb, 10, true);
+  const int budget = wide ? kSlotsPerStack : 64;
+  MigSetup setup = mig_setup(tb, 10, true, {budget, budget});
+  if (wide) {
+    for (int i = 0; i < kTableEntries; i++) {
+      setup.layout.regions[0].table[i] = {i % 2, (i % 2 ? 64 : 96) + i / 2};
+    }
+  }
   tb.program(setup.layout);
   prefill_region(tb, setup, 800);
   const int step = 4, floor = 16, interval = 512;
@@ -861,7 +871,7 @@ void test_auto_hot(TopBench& tb, TestResult& result) {
     const std::vector<TlmEntry>& last = hot_sequence.back();
     const int moves = std::min(step, stack_count(last, 0) - floor);
     if (moves <= 0) break;
-    hot_sequence.push_back(rebalance_once(last, 0, 1, moves, 64));
+    hot_sequence.push_back(rebalance_once(last, 0, 1, moves, budget));
   }
   tb.temp[0].set(230);
   tb.temp[1].set(100);
@@ -882,7 +892,7 @@ void test_auto_hot(TopBench& tb, TestResult& result) {
     const int under = setup.layout.regions[0].home[0] - stack_count(last, 0);
     const int moves = std::min(step, std::min(over, under));
     if (moves <= 0) break;
-    cool_sequence.push_back(rebalance_once(last, 1, 0, moves, 64));
+    cool_sequence.push_back(rebalance_once(last, 1, 0, moves, budget));
   }
   tb.temp[0].set(100);
   follow_rebalancer(tb, cool_sequence, uint64_t(cool_sequence.size()) * 4000 + 8000, migrations);
@@ -902,6 +912,9 @@ void test_auto_hot(TopBench& tb, TestResult& result) {
                          std::to_string(migrations - hot_migrations) + " back, " + std::to_string(traffic.issued) +
                          " host bursts");
 }
+
+void test_auto_hot(TopBench& tb, TestResult& result) { auto_hot_run(tb, result, false); }
+void test_auto_hot_wide(TopBench& tb, TestResult& result) { auto_hot_run(tb, result, true); }
 
 // SMALL BUILD SOFTWARE MIGRATION
 void test_sw(TopBench& tb, TestResult& result) {
@@ -954,6 +967,7 @@ const std::vector<TestEntry>& registry() {
       {"reset_during", test_reset_during, kLarge | kSmall, false},
       {"rate_cap", test_rate_cap, kLarge, true},
       {"auto_hot", test_auto_hot, kLarge, false},
+      {"auto_hot_wide", test_auto_hot_wide, kLarge, false},
       {"sw", test_sw, kSmall, false},
   };
   return tests;

@@ -18,7 +18,8 @@ void make_room_except(TopBench& tb, MigSetup& setup, int moving, int reserved) {
   if (setup.dummy.empty()) return;
   TlmConfig& cfg = tb.tlm.regs.cfg;
   const std::vector<int> dummies(setup.dummy.begin(), setup.dummy.end());
-  std::vector<bool> taken(64, false);
+  const int slots = std::min(cfg.region_stack[0][0].budget, kSlotsPerStack);
+  std::vector<bool> taken(kSlotsPerStack, false);
   for (int i = 0; i < kTableEntries; i++) {
     if (!setup.dummy.count(i)) taken[size_t(cfg.table[0][i].slot)] = true;
   }
@@ -30,7 +31,7 @@ void make_room_except(TopBench& tb, MigSetup& setup, int moving, int reserved) {
     if (!taken[size_t(own)]) {
       desired[j] = own;
     } else {
-      for (int slot = 0; slot < 64 && desired[j] < 0; slot++) {
+      for (int slot = 0; slot < slots && desired[j] < 0; slot++) {
         if (!taken[size_t(slot)]) desired[j] = slot;
       }
     }

@@ -42,8 +42,9 @@ run ends with `N passed, N failed`. Names carry the prefix `top_mig_` in the lar
 | two_bucket_swap | both | A to a free slot, B to A's old slot, A to B's old slot, with traffic to A and B | tables after each step, read-back of the whole region |
 | staging_write_busy | both | STAGING, MIG_REGION, MIG_CTRL, REGION_CFG and TABLE writes while a migration runs | PSLVERR on each, STAGING and MIG_REGION unchanged, the migration ends as loaded |
 | reset_during | both | reset at 2 to 900 cycles after a start, under traffic | reset values of MIG_STATUS, CNT_MIG_LINES, INT_STATUS, MIG_REGION, TABLE and STAGING, then traffic to the moving buckets completes, and a final migration runs to its end |
-| rate_cap | large | 6 buckets (384 lines) at the reset rate cap, alone and under full host load, and the same load without a migration | copy lines per cycle and host beats lost, as MET or MISSED lines |
+| rate_cap | large | 6 buckets (384 lines) at the reset rate cap, alone and under full host load, and the same load without a migration | copy lines per cycle and host beats lost, each at most 10% of one port |
 | auto_hot | large | CTRL[1] set, stack 0 hot and stack 1 cool, then both cool | every table read matches the expected sequence of rebalancer steps, the floor holds, entries return to the home shares, and the data is read back |
+| auto_hot_wide | large | as auto_hot with budgets of 128, stack 0's entries in slots 96 to 127 and stack 1's in slots 64 to 95 | as auto_hot, with the 7-bit slot field read back. A rebalancer that dropped slot bit 6 would see slots 0 to 31 of stack 1 as used and move entries to 32 and up |
 | sw | small | three software migrations of four buckets between slots of the one stack, under traffic | as eight_buckets |
 | status_walk | both | three buckets move at a MIG_RATE cap of 8/256 lines per cycle while MIG_STATUS and MIG_PTR are polled in turn | a second start refused, busy at once, buckets lowest first, the pointer rising from 0 to the bucket's end, the copy within the cap |
 | auto_no_slot | large | CTRL[1] set with stack 0 hot, region 0 with no free slot on stack 1 and region 1 with eight | region 1 reaches the table of two rebalancer steps, region 0 unchanged, INT_STATUS[3] and irq, CNT_MIG_LINES |
@@ -57,7 +58,9 @@ the cycles between the start and the first MIG_STATUS read with busy clear. The 
 lines per cycle, which is 10% of one port's bandwidth on both R and W because each copied line is
 one read and one write. The host figure is the drop in R and W beats per cycle, summed over all
 ports, between two runs of the same offered load on the same seed, one with the migration running.
-A missed figure prints MISSED and does not fail the test.
+Each figure prints MET or MISSED, and a missed one fails the test. A host figure that rises by more
+than 0.05 beats per cycle with the migration running means the two runs did not see the same load,
+and it fails as well.
 
 ## Limits
 
@@ -70,6 +73,11 @@ A missed figure prints MISSED and does not fail the test.
   through timing. The pointer is polled over APB, which resolves it to about three cycles.
 - In the small build the dummy buckets leave four of the 64 buckets untested, and at most four
   buckets move in one migration.
+- The rebalancer never moves an entry into slots 64 to 127. Each move takes the lowest free slot
+  of the target stack, and with at most 63 of the region's entries there one of slots 0 to 63 is
+  always free. auto_hot_wide therefore reaches those slots only as the sources of moves, in host
+  traffic, and as slots in use on the target stack that a 6-bit compare would take for slots 0
+  to 63.
 - `hot_at_postpone_limit` lowers the limits (1 with no pull-in, then 2 with a pull-in of 1) to put
   every bank of the stack at its limit at once. Random traffic alone never keeps every bank busy
   long enough to reach the default limit of 8.
