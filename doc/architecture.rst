@@ -240,6 +240,11 @@ what stage 4 sees need care:
   are equal. A request that read its entries before the start therefore picks the same entry whichever
   state it sees.
 
+The migration engine's own map pipeline has no holds. A request with the engine's staging flag
+set whose line is in MIG_REGION takes the staging entry, and every other request the current one.
+Copy reads leave on channel 0 of their stack and copy writes on channel 1. This pipeline has no
+swap tail, which is safe because the engine has no copy request in the map when it swaps.
+
 The map checker asserts the rule itself. Every request that leaves stage 4 for an enabled region
 carries the entry that the tables and the migration state of that cycle give, whenever it read them.
 The engine checker asserts the swap tail and the opening state of the walk.

@@ -56,8 +56,10 @@ the layout flow in `doc/layout.rst`.
 
 ## How to run
 
-The test command is `make test`. CI runs `bash .ci/run`, which installs what it needs and runs
-`make lint elab test coverage formal mutants`.
+The test command is `make test`. CI runs `bash .ci/run`, which installs make, g++, python3, perl
+and ccache, fails if Verilator, slang, Yosys, eqy, SymbiYosys or their solvers are missing, and runs
+`make lint elab test coverage formal mutants`. The synthesis, layout and gate-level targets also need
+`FLOW_HOME` to point at the OpenROAD flow scripts with the ASAP7 platform.
 
 | target | what it does |
 |---|---|
@@ -82,12 +84,13 @@ counted.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| R beats per cycle per port, random 64 B, 2:1, all ports, hot refresh | 0.9 or more | 0.914 to 0.930 | `make test` (perf_full) |
+| R beats per cycle per port, random 64 B, 2:1, all ports, hot refresh, 10,000 cycles after 2,500 of warm-up | 0.9 or more | 0.914 to 0.930 | `make test` (perf_full) |
 | W beats per cycle per port, same run | 0.45 or more | 0.456 to 0.464 | `make test` (perf_full) |
 | p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 255 against 248 cycles (+2.8%) | `make test` (perf_full) |
-| p99 read latency at half load, hot against off | reported beside it | 102 against 84 cycles (+21.4%) | `make test` (perf_half) |
+| p99 read latency at half load, hot against off | no more than 15% above | 102 against 84 cycles (+21.4%), missed, listed | `make test` (perf_half_p99) |
+| p99 read latency at 0.4 and 0.7 load, hot against off | no more than 15% above | 99 against 74 cycles (+33.8%) at 0.4 load, missed, listed; 114 against 114 (+0.0%) at 0.7 load | `make test` (refresh_spread_p99) |
 | copy rate of one migration at the reset rate cap | 10% of one port or less | 0.0745 lines per cycle idle, 0.0430 under full host load | `make test` (top_mig_rate_cap) |
-| host bandwidth lost while that migration runs | reported | R 0.006 beats per cycle summed over the four ports (0.2%), W none (-0.011, within run-to-run noise) | `make test` (top_mig_rate_cap) |
+| host bandwidth lost while that migration runs | 10% of one port or less | R 0.006 beats per cycle summed over the four ports (0.2%), W none (-0.011, within run-to-run noise) | `make test` (top_mig_rate_cap) |
 | PC scheduler with refresh slice, cells | under 6,000 | 8,937 (missed, listed) | `make synth-pc` |
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +742.9 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 531 of 535 line points (99.3%), 726 of 730 branch points (99.5%) | `make coverage` |
@@ -116,24 +119,25 @@ and other builds for most of its time, and the eight-core run had the machine to
 | issue | reason |
 |---|---|
 | The PC scheduler with its refresh slice is 8,937 cells against the 6,000 target. | This is the third structure (14,727, then 11,641, then 8,937). An independent recompute of its budget found no structure under about 7,800 that keeps every feature and resets all control state. The parts that hold it up are the queue and selection logic (about 3,500 cells with 659 fan-out buffers on the enqueue request and the pick vector), the bank and bank-group timing (2,101), the enqueue compare (1,255) and the payload flops (816). `doc/architecture.rst` has the budget with each part measured. |
-| p99 read latency at half load with hot refresh is 21% above refresh off, and 34% at 0.4 load (refresh_spread). | This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. |
-| After a block reset the refresh credits restart at zero. | The DRAM is not reset, so refreshes it was owed before the reset and the 1,024 recovery cycles are not paid back, and a bank can pass its postponement allowance across a reset. |
+| p99 read latency at half load with hot refresh is 21% above refresh off, and 34% at 0.4 load, against the 15% target. | This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. perf_half_p99 and the large build's refresh_spread_p99 fail on it and are listed in `dv/known_failures.txt`. |
+| After a block reset the refresh credits restart at zero, so the DRAM's refresh allowance is not kept across a block reset. | The DRAM is not reset, and the block cannot know what it owed before the reset. Refreshes owed then, and those of the reset and its 1,024 recovery cycles, are not paid back, so a bank can pass its postponement allowance and data kept in the DRAM across a block reset can lose its retention margin. |
 | With a tick period under 8 x tRFCpb more forced REFabs occur. | The two shared refresh timers allow two REFpbs in flight per PC. |
 | Formal depth is short of some cases. | The migration proof (depth 10) ends before the first copy, which needs about 70 cycles. The scheduler proofs are bounded: timing, recovery and refresh allowance at depth 36 (one pair of ticks), issue, address and same-line order at depth 16, the internal invariants at depth 18, and the scheduler is proved with 4 banks, not 16. The oldest request's service bound (88 cycles at the formal timings) is beyond every depth and is checked in simulation only. |
-| The postponement limit holds only if a forced refresh ends within one hot tick period (REF_TREFI / 2). | A formal run with every timing value free in a small range found that at REF_TREFI 32 with tWR 3 and tRP 4 a bank owes one refresh over its limit for a cycle, because the forced REFab comes one cycle after the next hot tick. The interface specification states the rule but gives no formula in cycles, and the block does not check it. At the reset values the hot period (780 cycles) is far above the time of a forced refresh, and `make formal` uses fixed values that fit. |
+| The postponement limit holds only while REF_TREFI / 2 is at least tRFCab and the forced refresh time F, and the block does not check the timing registers against it. | The interface specification (Refresh) gives F = NUM_BANKS + 1 + max(tRFCpb, tRREFD, tRC, tRP + max(tRAS, tRCD, WL + 2 + tWR, tRTP)), 81 cycles at the reset values against a hot period of 780. The formal run with every timing free that broke the limit (REF_TREFI 32, tWR 3, tRP 4) has F = 18 with its 4 banks. sched_forced_refresh_time keeps the limit with F equal to the hot period and breaks it one cycle past, for every term but tRFCpb, which it reaches only to within one cycle. Settings that only just meet the rule leave few cycles for column commands. |
+| The HBM command model passes a REFab up to three cycles late, and the forced REFab waits three cycles after the tick that armed it. | The model's tick may be two cycles from the block's, so it applies the refresh bounds with that tolerance, and the refresh slice holds a forced REFab for three cycles after its tick so that the model never counts it ahead of the tick. Only the scheduler properties and sched_forced_refresh_time see a REFab one to three cycles late. |
 | In the top-level benches each migration property instance watches one line. | One instance watches the first line the engine copies, from its copy read on, and takes few host writes in most tests. The other watches device line 0 from reset, and only top_mig_first_line_hammer aims traffic at it. A fault that misplaces writes to other lines is caught by the read checks and the map checker alone. |
 | Mutant row 6 is waived. | It reads past the end of a two-entry vector. Verilator reads entry 0 there, so no simulation can differ, and the standard reads X, so eqy cannot prove it equal. |
 | The mutant draw samples the redesigned scheduler poorly. | The recorded random source (`yes 7331`) repeats every five bytes, so the shuffle is far from uniform. Seven rows fall in `hbc_pc_sched_timing.sv` and none in `hbc_pc_sched.sv`, `hbc_refresh.sv` or `hbc_sched_derive.sv`. |
-| The address map bench never chooses the staging table on the migration engine's request. | It builds the host pipeline only (`MIGRATION` 0), so the engine's choice is tested at the top level alone. |
 | Only the ingress read path and the refresh tick generator are laid out. | Each layout of this size takes hours here (the read path took 2 hours 21 minutes, and its detailed routing 17.7 GB). The PC scheduler, the address map variants, the rebalancer, the migration engine and a data lane are still to be laid out, so CTS through the scheduler's clock gates and its hold at BC are not checked. |
 | The gate-level run in Verilator is two-valued. | Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run. |
-| No top-level test reaches the address map's re-read of a waiting request at a table swap. | Only the address-map unit bench (mig_*_map_swap) catches its removal. |
+| The migration map pipeline has no swap tail. | A request that read its entries in the cycle before the swap leaves with the old current entry. This is safe only because the engine never has a copy request in the map at a swap, so the re-read of the migration pipeline is not tested. |
 | The placement of a line in flight when its region is disabled and its table rewritten is not specified. | The line completes normally and is placed by the new table. |
 | An EXTENT or OWNER write has no bound on its PREADY wait once PC queues are loaded, and waits as long as a PHY is down if a line in flight targets a full queue. | The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 9 cycles in the large build. APB allows the wait, but a bus watchdog could fire on it. |
 | A burst that is both malformed and aimed at another host's extent is logged as a protocol error only. | The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe. |
 | The ingress read tracker's oldest-first R pick is approximate. | The pick rotates from just past the youngest entry, so an old entry that the allocator skipped can lose to a younger one. |
 | Under a nearly full write pool, a PC in write mode drains all its writes once it has entered write mode. | It leaves write mode only after 15 cycles with no write able to go. |
 | When a row group's root leaves and a later PRE closes that bank, the former members precharge and reopen the same row in turn. | This costs bandwidth only. |
-| The rebalancer's table walk has no unit testbench. | Its temperature path is tested in `dv/thermal`, and the walk at the top level (top_mig_auto_hot) and by the register test. A few arms of `hbc_migrate` and `hbc_rebalancer` are never run (`doc/test_plan.rst`). |
+| The rebalancer walk bench bounds the visit timing only loosely (up to 100 cycles per turn). | An interval one cycle longer passes it. The order of the staging writes is checked by the bound checker only. |
+| A failing line that names a listed known failure counts as known whatever its cause. | `dv/run_all.sh` matches the test name only, so a crash of perf_half_p99 or of the large refresh_spread_p99 would not fail CI. Their twins perf_half and refresh_spread run the same bodies without the p99 check and fail on anything else. |
 | The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads. | Larger models did not finish in five minutes. `model/README.md` lists what each leaves out. |
 | In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch. | Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot. |
