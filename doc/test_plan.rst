@@ -115,6 +115,11 @@ test adds to these checks.
    * - per-bank refresh within the postponement and pull-in limits
      - every test, refresh_hot
      - the HBM model's owed count of every bank
+   * - per-bank refresh round-robin over idle banks
+     - refresh_round_robin (known issue)
+     - one fixed cycle through the 16 banks on every idle PC at tREFI 1560, hot and at tREFI 800, and
+       under reads to four banks no REFpb to a bank with a queued request and none past an idle bank
+       that could certainly be refreshed
    * - refresh at the hot rate, a late hot crossing
      - refresh_hot, tick_hot_late, hot_at_postpone_limit
      - the tick model and the hot deadline
@@ -154,13 +159,60 @@ test adds to these checks.
    * - thermal interleave and live rebalancing
      - auto_hot, auto_no_slot (large build)
      - the expected table after every rebalancer step, the floor share, INT_STATUS bit 3
+   * - row-hit-first selection, age matrix order
+     - sched_row_hit_first, sched_open_row_hit (known issue), sched_age_order
+     - the command order on one PC: queued hits in age order before an older miss, oldest ready first
+       among equals, and oldest ready first among aged requests in either direction
+   * - age cap
+     - sched_age_cap
+     - the miss's PRE inside the aged window of Scheduling parameters at caps of 64, 200 and 500, and
+       no hit after the miss must be aged
+   * - read/write turnaround batching
+     - sched_batching (known issue)
+     - no batch ended above the low watermark within 15 cycles of its last WR, and one batch down to
+       the low watermark from a queue above the high one; writes per batch reported
    * - bandwidth and p99 latency targets, migration share
      - perf_full, perf_half, refresh_spread, rate_cap
      - reported as MET or MISSED
 
-The scheduler's age cap, row-hit-first selection and read/write batching have no rule at the
-ports beyond order and timing, so the top level runs them only under the checks above, with the
-reset and programmed SCHED_CTRL values (timing_registers). Their own rules are checked in ``dv/sched``.
+Scheduler order
+~~~~~~~~~~~~~~~
+
+The scheduler tests aim their traffic at one PC of port 0's first granule. They queue requests with
+every ``hbm_phy_ready`` low and release them at once, so the age order is known. The cycle in which
+a request enters its PC queue is not seen at the ports, so we bound it from both sides. It is at or
+after the address handshake. It is at or before the completion of an OWNER write to an unused granule
+made 32 cycles after the handshake, because that write is a fence. It also comes before the first
+command of any later request of the same channel, because each channel is admitted in order.
+
+The order checker in ``dv/top/sched_feature_tests.cpp`` keeps the DRAM timing table for that PC and
+knows in every cycle which waiting request could legally take its next command (ACT, PRE, RD or WR)
+and since when. At every queue command it applies these rules:
+
+* While a request must be aged, no request that cannot yet be aged issues.
+* An older request that must be aged, whose command goes on the same bus and was ready no later, is
+  not passed over.
+* With nothing aged, an older request of the same direction and kind that was ready no later is not
+  passed over.
+* With nothing aged, no PRE closes a row that a queued row hit still addresses.
+* With nothing aged and only reads waiting, no ACT or PRE goes on a cycle with an idle column bus
+  while a row hit has been ready for the whole decision. The first cycle after ``hbm_phy_ready``
+  rises is left out, because the first column command then comes a cycle after a row command.
+
+It allows six cycles from a selection to its command at the pins, counts a request to an open row as
+a row hit only once the ACT of its row came while it was queued or it was queued behind a hit of that
+row, and leaves a PRE unchecked while any row hit of the PC waits. These follow the Pseudo-channel
+scheduler section of the architecture notes, because the interface specification gives no row-hit
+or PRE rule. sched_open_row_hit checks the plain reading of the requirement instead, and fails.
+
+The interface specification leaves these points open, and the tests check only what it states:
+
+* what a row hit is, and whether a PRE waits for row hits of its own bank or of the whole PC,
+* whether "oldest first" among aged requests means the oldest waits for its bank's timing or the
+  oldest ready goes first (the aged queue of sched_age_order was served in strict age order),
+* what an eligible read is. Every RD leaves a cycle in which no read can issue, so a write below the
+  high watermark may start a batch after any RD, and the turnaround count has no bound,
+* the direction and start of the refresh round-robin.
 
 Model build
 -----------

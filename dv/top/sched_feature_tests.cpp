@@ -1,0 +1,1414 @@
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <limits>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "bench.h"
+#include "dut_bits.h"
+
+namespace {
+
+const uint32_t kRegCtrl = 0x010;
+const uint32_t kRegTiming = 0x100;
+const uint32_t kRegTrefi = 0x180;
+const uint32_t kRegSchedCtrl = 0x188;
+const uint32_t kRegFenceOwner = 0x3000 + 4 * uint32_t(kDevGranules - 1);  // a granule no layout uses
+const int kTimingCcdL = 8;                                                // register index of TIM_CCD_L
+
+const int64_t kLongAgo = -1000000;
+const int64_t kNever = std::numeric_limits<int64_t>::max() / 4;
+
+// The specification gives no delay from a selection to its command at the pins. The selection has
+// two stages and the command is registered, so we allow twice that.
+const int kDecisionLag = 6;
+
+// A single-line burst on an idle channel leaves the decode register two edges after its address
+// handshake. We wait this long before a fence, so the line has left the ingress by then.
+const int kIngressMargin = 32;
+
+const int kTargetPc = 5;
+const int kBanks = 16;
+
+std::string text(int64_t value) { return std::to_string(value); }
+
+uint32_t sched_value(int high, int low, int age_cap) {
+  return uint32_t(high) | (uint32_t(low) << 8) | (uint32_t(age_cap) << 16);
+}
+
+int age_half(int age_cap) { return std::max(age_cap / 2, 1); }
+
+int bank_group(int bank) { return bank >> 2; }
+
+AxiBurst one_line(uint64_t addr, uint32_t id) {
+  AxiBurst b;
+  b.addr = addr;
+  b.id = id;
+  b.len = 0;
+  b.size = 6;
+  b.burst = AXI_INCR;
+  return b;
+}
+
+std::vector<TlmWriteBeat> full_line(uint32_t salt) {
+  std::vector<TlmWriteBeat> beats(1);
+  for (int byte = 0; byte < 64; byte++) {
+    uint32_t x = salt * 0x9E3779B1u ^ uint32_t(byte) * 0x85EBCA77u;
+    x ^= x >> 13;
+    beats[0].data[byte] = uint8_t(x * 0xC2B2AE3Du >> 24);
+  }
+  beats[0].strb = ~uint64_t(0);
+  return beats;
+}
+
+// DRAM TIMING OF ONE PC
+// Whether a command would be legal now, from the DRAM timing table and the commands seen so far.
+class PcTiming {
+ public:
+  explicit PcTiming(const HbmTiming* timing) : timing_(timing) {
+    for (int g = 0; g < 4; g++) act_group_[g] = column_group_[g] = write_group_[g] = kLongAgo;
+  }
+
+  void set_open(int bank, int row) {
+    banks_[bank].open = row >= 0;
+    banks_[bank].row = row;
+  }
+  bool open(int bank) const { return banks_[bank].open; }
+  int row(int bank) const { return banks_[bank].open ? banks_[bank].row : -1; }
+  int64_t closed_at(int bank) const { return banks_[bank].close; }
+  int64_t refreshed_at(int bank) const { return banks_[bank].refpb; }
+
+  bool act_ok(int bank, int64_t now) const {
+    const HbmTiming& t = *timing_;
+    const Bank& b = banks_[bank];
+    if (b.open || now < b.close + t.rp || now < b.act + t.rc || now < b.refpb + t.rfcpb) return false;
+    if (now < refab_ + t.rfcab) return false;
+    for (int g = 0; g < 4; g++) {
+      if (now < act_group_[g] + (g == bank_group(bank) ? t.rrd_l : t.rrd_s)) return false;
+    }
+    // The four-activate window is held in the scheduler's conservative form, which is exact at
+    // the reset values.
+    const int window = std::max({t.faw, t.rcd, t.rrd_s, t.rrd_l});
+    return acts_.size() < 4 || now >= acts_.front() + window;
+  }
+
+  bool pre_ok(int bank, int64_t now) const {
+    const HbmTiming& t = *timing_;
+    const Bank& b = banks_[bank];
+    const int ras = std::max({t.ras, t.rc - t.rp, t.rcd});
+    return b.open && now >= b.act + ras && now >= b.rd + t.rtp && now >= b.wr + t.wl + 2 + t.wr &&
+           now >= refab_ + t.rfcab;
+  }
+
+  bool column_ok(int bank, bool write, int64_t now) const {
+    const HbmTiming& t = *timing_;
+    const Bank& b = banks_[bank];
+    if (!b.open || now < b.act + t.rcd || now < refab_ + t.rfcab) return false;
+    for (int g = 0; g < 4; g++) {
+      const bool same = g == bank_group(bank);
+      if (now < column_group_[g] + (same ? t.ccd_l : t.ccd_s)) return false;
+      if (!write && now < write_group_[g] + t.wl + 2 + (same ? t.wtr_l : t.wtr_s)) return false;
+    }
+    return !write || now >= read_any_ + t.rtw;
+  }
+
+  void column(int bank, bool write, int64_t now) {
+    column_group_[bank_group(bank)] = now;
+    if (write) {
+      banks_[bank].wr = now;
+      write_group_[bank_group(bank)] = now;
+    } else {
+      banks_[bank].rd = now;
+      read_any_ = now;
+    }
+  }
+
+  void row_command(int op, int bank, int row, int64_t now) {
+    switch (op) {
+      case HBM_ROW_ACT:
+        banks_[bank].open = true;
+        banks_[bank].row = row;
+        banks_[bank].act = now;
+        act_group_[bank_group(bank)] = now;
+        acts_.push_back(now);
+        if (acts_.size() > 4) acts_.pop_front();
+        break;
+      case HBM_ROW_PRE:
+        close(bank, now);
+        break;
+      case HBM_ROW_PREA:
+        for (int b = 0; b < kBanks; b++) close(b, now);
+        break;
+      case HBM_ROW_REFPB:
+        banks_[bank].refpb = now;
+        break;
+      case HBM_ROW_REFAB:
+        refab_ = now;
+        break;
+      default:
+        break;
+    }
+  }
+
+ private:
+  struct Bank {
+    bool open = false;
+    int row = -1;
+    int64_t act = kLongAgo, close = kLongAgo, rd = kLongAgo, wr = kLongAgo, refpb = kLongAgo;
+  };
+
+  void close(int bank, int64_t now) {
+    if (banks_[bank].open) banks_[bank].close = now;
+    banks_[bank].open = false;
+  }
+
+  const HbmTiming* timing_;
+  Bank banks_[kBanks];
+  std::deque<int64_t> acts_;
+  int64_t act_group_[4], column_group_[4], write_group_[4];
+  int64_t read_any_ = kLongAgo, refab_ = kLongAgo;
+};
+
+// REQUESTS AND COMMANDS SEEN ON THE TARGET PC
+enum NextCommand { NEXT_COLUMN, NEXT_ACT, NEXT_PRE };
+
+struct OrderRequest {
+  int id = 0;
+  int port = 0;
+  bool write = false;
+  int seq = 0;  // position in its channel
+  uint64_t addr = 0;
+  int bank = 0, row = 0, col = 0;
+  int64_t handshake = kNever;
+  int64_t fenced = kNever;       // in its PC queue by then, from a fence
+  int64_t enqueued_by = kNever;  // from the fence and the channel order, set by the rule check
+  int64_t served = kNever;       // its column command
+  bool lost_row = false;         // its row was closed while it waited
+  int64_t hit_since = kNever;    // a row hit in the scheduler's own sense from then, set by the rule check
+  int next = NEXT_COLUMN;
+  bool legal = false;
+  int64_t ready_since = kNever;
+};
+
+struct Candidate {
+  int id;
+  int next;
+  bool legal;
+  int64_t ready_since;
+  bool pre_blocked;  // a request to an open row waits in the PC
+};
+
+struct QueueCommand {
+  int64_t cycle;
+  bool column;
+  bool column_busy;  // a column command in the same cycle
+  bool phy_settled;  // hbm_phy_ready high for the whole decision
+  int op;  // row command, or 0 for a column command
+  int bank;
+  int request;
+  int half;  // H of the age cap in force
+  std::vector<Candidate> waiting;
+};
+
+struct CommandSeen {
+  int64_t cycle;
+  bool column;
+  int op;  // row op, or 1 for WR and 0 for RD on the column bus
+  int bank;
+  int row;
+  int request;  // -1 if no request of the watch asked for it
+};
+
+class SchedWatch {
+ public:
+  SchedWatch(TopBench& tb, int pc) : tb_(tb), pc_(pc), timing_(&tb.timing) {
+    const HbmPcModel& model = *tb.pcs[size_t(pc)];
+    for (int b = 0; b < kBanks; b++) {
+      timing_.set_open(b, model.open_row(b));
+      last_outstanding[b] = kLongAgo;
+    }
+  }
+
+  int half = age_half(256);  // H of the age cap in force, kept up to date by the test
+  // With refresh on, a PRE that no request explains can close an idle bank for its REFpb.
+  bool refresh_on = false;
+  const PcTiming& timing() const { return timing_; }
+  std::vector<OrderRequest> requests;
+  std::vector<QueueCommand> queue_commands;
+  std::vector<CommandSeen> commands;
+  uint64_t refresh_pre = 0, reopen_pre = 0;
+  int64_t last_outstanding[kBanks];  // last cycle a request to the bank waited
+
+  // STIMULUS
+  int read(uint64_t addr, int port = 0) { return add(addr, port, false, 0); }
+  int write(uint64_t addr, uint32_t salt, int port = 0) { return add(addr, port, true, salt); }
+
+  bool handshakes_done() const {
+    for (int p = 0; p < kNumPorts; p++) {
+      if (!awaiting_[p][0].empty() || !awaiting_[p][1].empty()) return false;
+    }
+    return true;
+  }
+
+  // Every request handshaken before the margin is in its PC queue once the OWNER write completes.
+  bool fence() {
+    if (!tb_.run_until([this] { return handshakes_done(); }, 4000, "address handshakes before a fence")) return false;
+    const int64_t margin_start = int64_t(tb_.cycle);
+    tb_.run(kIngressMargin);
+    tb_.apb_write(kRegFenceOwner, 0);
+    if (!tb_.apb_sync(20000)) return false;
+    for (OrderRequest& r : requests) {
+      if (r.handshake <= margin_start) r.fenced = std::min(r.fenced, int64_t(tb_.cycle));
+    }
+    return true;
+  }
+
+  bool served(int id) const { return requests[size_t(id)].served != kNever; }
+  bool activated(int id) const {
+    for (auto it = commands.rbegin(); it != commands.rend(); ++it) {
+      if (!it->column && it->op == HBM_ROW_ACT && it->request == id) return true;
+    }
+    return false;
+  }
+  bool all_served() const { return outstanding_.empty() && handshakes_done(); }
+  bool wait_all(uint64_t limit, const char* what) {
+    return tb_.run_until([this] { return all_served(); }, limit, what);
+  }
+  size_t waiting() const { return outstanding_.size(); }
+
+  // Column order of the listed requests.
+  std::vector<int> column_order(const std::vector<int>& ids) const {
+    std::set<int> wanted(ids.begin(), ids.end());
+    std::vector<int> order;
+    for (const CommandSeen& c : commands) {
+      if (c.column && wanted.count(c.request)) order.push_back(c.request);
+    }
+    return order;
+  }
+
+  // EVERY CYCLE
+  void cycle() {
+    const int64_t now = int64_t(tb_.cycle);
+    for (int p = 0; p < kNumPorts; p++) {
+      AxiHostAgent& host = *tb_.hosts[size_t(p)];
+      for (int d = 0; d < 2; d++) {
+        std::deque<int>& list = awaiting_[p][d];
+        const size_t queued = d ? host.queued_writes() : host.queued_reads();
+        while (list.size() > queued) {
+          OrderRequest& r = requests[size_t(list.front())];
+          r.handshake = now - 1;
+          // A request can link to a queued request that lost its row, and then its own hit is not
+          // predictable either.
+          for (int id : outstanding_) {
+            const OrderRequest& o = requests[size_t(id)];
+            if (o.lost_row && o.bank == r.bank && o.row == r.row) r.lost_row = true;
+          }
+          outstanding_.push_back(r.id);
+          list.pop_front();
+        }
+      }
+    }
+    if (!tb_.rst_n) return;
+    if (!tb_.phy_ready[pc_ / kPcsPerStack]) phy_since_ = now;
+
+    Vhbc_top& top = *tb_.dut;
+    const int g = pc_;
+    const bool col_valid = get_bits(top.hbm_col_valid, g, 1);
+    const bool col_write = get_bits(top.hbm_col_write, g, 1);
+    const int col_bank = int(get_bits(top.hbm_col_bank, g * 4, 4));
+    const int col_addr = int(get_bits(top.hbm_col_addr, g * 4, 4));
+    const bool row_valid = get_bits(top.hbm_row_valid, g, 1);
+    const int row_op = int(get_bits(top.hbm_row_cmd, g * 3, 3));
+    const int row_bank = int(get_bits(top.hbm_row_bank, g * 4, 4));
+    const int row_addr = int(get_bits(top.hbm_row_addr, g * 15, 15));
+
+    // column readiness, before this cycle's column command
+    for (int id : outstanding_) {
+      OrderRequest& r = requests[size_t(id)];
+      const int previous = r.next;
+      r.next = timing_.row(r.bank) == r.row ? NEXT_COLUMN : timing_.open(r.bank) ? NEXT_PRE : NEXT_ACT;
+      if (r.next != previous) r.ready_since = kNever;
+      if (r.next == NEXT_COLUMN) r.legal = timing_.column_ok(r.bank, r.write, now) && !line_blocked(r);
+    }
+
+    int column_request = -1;
+    if (col_valid) {
+      const int row = timing_.row(col_bank);
+      for (int id : outstanding_) {
+        const OrderRequest& r = requests[size_t(id)];
+        if (r.bank == col_bank && r.row == row && r.col == col_addr && r.write == col_write) {
+          column_request = id;
+          break;
+        }
+      }
+      if (column_request < 0 && unmatched_++ < 4) {
+        tb_.fail("PC " + text(g) + ": " + (col_write ? "WR" : "RD") + " to bank " + text(col_bank) + " row " + text(row) +
+                 " col " + text(col_addr) + " matches no waiting request");
+      }
+      timing_.column(col_bank, col_write, now);
+      commands.push_back({now, true, col_write ? 1 : 0, col_bank, row, column_request});
+    }
+
+    // row readiness, after the column command of this cycle
+    for (int id : outstanding_) {
+      OrderRequest& r = requests[size_t(id)];
+      if (r.next == NEXT_ACT) {
+        r.legal = timing_.act_ok(r.bank, now) && first_of_row(r) && !line_blocked(r);
+      } else if (r.next == NEXT_PRE) {
+        r.legal = timing_.pre_ok(r.bank, now) && first_conflict(r) && !line_blocked(r);
+      }
+      if (!r.legal) {
+        r.ready_since = kNever;
+      } else if (r.ready_since == kNever) {
+        r.ready_since = now;
+      }
+      last_outstanding[r.bank] = now;
+    }
+
+    int row_request = -1;
+    if (row_valid && (row_op == HBM_ROW_ACT || row_op == HBM_ROW_PRE)) {
+      row_request = attribute_row(row_op, row_bank, row_addr, column_request);
+    }
+    if (row_valid) commands.push_back({now, false, row_op, row_bank, row_addr, row_request});
+
+    if (column_request >= 0) snapshot(now, true, true, 0, col_bank, column_request);
+    if (row_request >= 0) snapshot(now, false, col_valid, row_op, row_bank, row_request);
+
+    if (row_valid) {
+      if (row_op == HBM_ROW_PRE || row_op == HBM_ROW_PREA) {
+        for (int id : outstanding_) {
+          OrderRequest& r = requests[size_t(id)];
+          if ((row_op == HBM_ROW_PREA || r.bank == row_bank) && r.row == timing_.row(r.bank) && id != column_request) {
+            r.lost_row = true;
+          }
+        }
+      }
+      timing_.row_command(row_op, row_bank, row_addr, now);
+    }
+    if (column_request >= 0) {
+      requests[size_t(column_request)].served = now;
+      outstanding_.erase(std::find(outstanding_.begin(), outstanding_.end(), column_request));
+    }
+  }
+
+  // RULE CHECK
+  // Runs over every queue command after the traffic is done, when the channel order gives an upper
+  // bound on the enqueue cycle of every request.
+  struct RuleCounts {
+    uint64_t commands = 0, unmodeled = 0;
+    uint64_t aged_first = 0, aged_oldest = 0, oldest_ready = 0, hit_first = 0, hit_before_miss = 0;
+    uint64_t violations = 0;
+  };
+
+  RuleCounts check_rules() {
+    derive_enqueue_bounds();
+    derive_hits();
+    RuleCounts counts;
+    for (const QueueCommand& q : queue_commands) {
+      const OrderRequest& y = requests[size_t(q.request)];
+      const Candidate* self = nullptr;
+      for (const Candidate& c : q.waiting) {
+        if (c.id == q.request) self = &c;
+      }
+      counts.commands++;
+      if (!self || !self->legal) {
+        counts.unmodeled++;
+        continue;
+      }
+      const int64_t t = q.cycle;
+      const int h = q.half;
+      bool any_possibly_aged = false, any_write = false;
+      for (const Candidate& c : q.waiting) {
+        if (t >= requests[size_t(c.id)].handshake + h + 2) any_possibly_aged = true;
+        any_write = any_write || requests[size_t(c.id)].write;
+      }
+      const bool y_young = t < y.handshake + h + 2;
+      const int64_t y_ready = std::max(self->ready_since, y.handshake);
+      for (const Candidate& z_state : q.waiting) {
+        if (z_state.id == q.request) continue;
+        const OrderRequest& z = requests[size_t(z_state.id)];
+        const bool z_aged = z.enqueued_by != kNever && t >= z.enqueued_by + 2 * h + 1 + kDecisionLag;
+        const bool older = (z.port == y.port && z.write == y.write && z.seq < y.seq) || z.enqueued_by < y.handshake;
+        const bool same_bus = (z_state.next == NEXT_COLUMN) == q.column;
+        // A request to the open row counts only once the scheduler knows it for a hit.
+        const bool known = z_state.next != NEXT_COLUMN || (!z.lost_row && z.hit_since <= t - kDecisionLag);
+        const int64_t z_ready = z_state.next == NEXT_COLUMN ? std::max(z_state.ready_since, z.hit_since) : z_state.ready_since;
+        const bool ready_first = known && z_state.legal && !z.lost_row && z_ready <= y_ready;
+
+        // only aged requests issue while one is aged
+        if (z_aged) {
+          counts.aged_first++;
+          if (y_young) violation(counts, q, z, "was aged, and a request that could not be aged issued");
+        }
+        // oldest ready first among aged requests, row hits or not, either direction
+        if (z_aged && older && same_bus && known) {
+          counts.aged_oldest++;
+          if (ready_first) violation(counts, q, z, "was aged, older and ready no later, and was passed over");
+        }
+        // oldest ready first among equals when nothing is aged
+        if (!any_possibly_aged && older && same_bus && known && z.write == y.write) {
+          counts.oldest_ready++;
+          if (ready_first && !(z_state.next == NEXT_PRE && z_state.pre_blocked)) {
+            violation(counts, q, z, "was older, of the same kind and ready no later, and was passed over");
+          }
+        }
+        // With only reads waiting the PC is in read mode, and a ready row hit goes before any miss.
+        // The first column command after hbm_phy_ready rises can come a cycle after a row command.
+        if (!any_possibly_aged && !any_write && !q.column && !q.column_busy && q.phy_settled && z_state.next == NEXT_COLUMN &&
+            known) {
+          counts.hit_before_miss++;
+          if (z_state.legal && z_ready <= t - kDecisionLag) {
+            violation(counts, q, z, "was a row hit ready for the whole decision, with the column bus idle");
+          }
+        }
+        // no precharge of a row that a queued request still hits
+        if (!any_possibly_aged && !q.column && q.op == HBM_ROW_PRE && z.bank == q.bank && z_state.next == NEXT_COLUMN &&
+            known) {
+          counts.hit_first++;
+          if (z.enqueued_by < t - kDecisionLag) violation(counts, q, z, "hits the open row, is queued, and the row was closed");
+        }
+      }
+    }
+    return counts;
+  }
+
+  // A line is admitted only after every earlier line of its channel, so a request is in its
+  // queue before any later request of its channel issues.
+  void derive_enqueue_bounds() {
+    std::map<std::pair<int, int>, std::vector<int>> channels;
+    for (const OrderRequest& r : requests) channels[{r.port, int(r.write)}].push_back(r.id);
+    for (auto& entry : channels) {
+      std::vector<int>& ids = entry.second;
+      std::sort(ids.begin(), ids.end(), [this](int a, int b) { return requests[size_t(a)].seq < requests[size_t(b)].seq; });
+      int64_t later = kNever;
+      for (auto it = ids.rbegin(); it != ids.rend(); ++it) {
+        OrderRequest& r = requests[size_t(*it)];
+        r.enqueued_by = std::min({r.fenced, r.served, later});
+        later = std::min(later, r.served);
+      }
+    }
+  }
+
+  // Command trace of the target PC, printed when SCHED_TRACE is set.
+  void dump() const {
+    if (!std::getenv("SCHED_TRACE")) return;
+    const char* names[] = {"-", "ACT", "PRE", "PREA", "REFpb", "REFab"};
+    for (const OrderRequest& r : requests) {
+      std::printf("  request %s enqueued by %lld served %lld\n", describe(r).c_str(), (long long)r.enqueued_by,
+                  (long long)r.served);
+    }
+    for (const CommandSeen& c : commands) {
+      std::printf("  %lld %s bank %d row %d request %d\n", (long long)c.cycle,
+                  c.column ? (c.op ? "WR" : "RD") : names[c.op < 6 ? c.op : 0], c.bank, c.row, c.request);
+    }
+  }
+
+  // Row hits as the scheduler keeps them: a request becomes a hit when the ACT of its row comes
+  // while it is queued, or when it is queued while a hit of the same row still is.
+  void derive_hits() {
+    std::vector<std::pair<int64_t, int>> acts[kBanks];
+    std::vector<int64_t> closes[kBanks];
+    for (const CommandSeen& c : commands) {
+      if (c.column) continue;
+      if (c.op == HBM_ROW_ACT) acts[c.bank].push_back({c.cycle, c.row});
+      if (c.op == HBM_ROW_PRE) closes[c.bank].push_back(c.cycle);
+      if (c.op == HBM_ROW_PREA) {
+        for (int b = 0; b < kBanks; b++) closes[b].push_back(c.cycle);
+      }
+    }
+    std::vector<int> order;
+    for (const OrderRequest& r : requests) {
+      if (r.handshake != kNever) order.push_back(r.id);
+    }
+    std::sort(order.begin(), order.end(), [this](int a, int b) { return requests[size_t(a)].handshake < requests[size_t(b)].handshake; });
+    for (size_t i = 0; i < order.size(); i++) {
+      OrderRequest& z = requests[size_t(order[i])];
+      z.hit_since = kNever;
+      if (z.enqueued_by == kNever) continue;
+      for (const auto& act : acts[z.bank]) {
+        if (act.second == z.row && act.first > z.enqueued_by && act.first < z.served) {
+          z.hit_since = act.first;
+          break;
+        }
+      }
+      for (size_t j = 0; j < i; j++) {
+        const OrderRequest& p = requests[size_t(order[j])];
+        if (p.bank != z.bank || p.row != z.row || p.hit_since > z.handshake || p.served <= z.enqueued_by + 1) continue;
+        bool closed = false;
+        for (int64_t c : closes[z.bank]) closed = closed || (c >= p.hit_since && c <= z.enqueued_by);
+        if (!closed) z.hit_since = std::min(z.hit_since, z.enqueued_by);
+      }
+    }
+  }
+
+  std::string describe(const OrderRequest& r) const {
+    return std::string(r.write ? "WR" : "RD") + " #" + text(r.id) + " (bank " + text(r.bank) + " row " + text(r.row) +
+           " col " + text(r.col) + ", handshake " + text(r.handshake) + ")";
+  }
+
+ private:
+  int add(uint64_t addr, int port, bool write, uint32_t salt) {
+    OrderRequest r;
+    r.id = int(requests.size());
+    r.port = port;
+    r.write = write;
+    r.seq = channel_count_[port][write]++;
+    r.addr = addr;
+    const SpecLocation loc = spec_locate(tb_.tlm.regs.cfg, tb_.tlm.regs.cfg.device_line(port, addr));
+    if (!loc.valid || loc.global_pc() != pc_) tb_.fail("test address " + text(int64_t(addr)) + " is not on the target PC");
+    r.bank = loc.bank;
+    r.row = loc.row;
+    r.col = loc.col;
+    requests.push_back(r);
+    AxiBurst b = one_line(addr, uint32_t(r.id % 4));
+    if (write) {
+      tb_.hosts[size_t(port)]->queue_write(b, full_line(salt));
+    } else {
+      tb_.hosts[size_t(port)]->queue_read(b);
+    }
+    awaiting_[port][write].push_back(r.id);
+    return r.id;
+  }
+
+  // Waits for an older request to the same line, except a read behind a read.
+  bool line_blocked(const OrderRequest& r) const {
+    for (int id : outstanding_) {
+      const OrderRequest& o = requests[size_t(id)];
+      if (id == r.id || o.handshake > r.handshake) continue;
+      if (o.bank == r.bank && o.row == r.row && o.col == r.col && (o.write || r.write)) return true;
+    }
+    return false;
+  }
+
+  bool first_of_row(const OrderRequest& r) const {
+    for (int id : outstanding_) {
+      const OrderRequest& o = requests[size_t(id)];
+      if (id != r.id && o.bank == r.bank && o.row == r.row && o.handshake < r.handshake) return false;
+    }
+    return true;
+  }
+
+  bool first_conflict(const OrderRequest& r) const {
+    for (int id : outstanding_) {
+      const OrderRequest& o = requests[size_t(id)];
+      if (id != r.id && o.bank == r.bank && o.row != timing_.row(r.bank) && o.handshake < r.handshake) return false;
+    }
+    return true;
+  }
+
+  int attribute_row(int op, int bank, int row, int column_request) {
+    int found = -1;
+    bool any = false, lost = false;
+    for (int id : outstanding_) {
+      const OrderRequest& r = requests[size_t(id)];
+      if (id == column_request || r.bank != bank) continue;
+      any = true;
+      lost = lost || r.lost_row;
+      const bool match = op == HBM_ROW_ACT ? r.row == row : r.row != timing_.row(bank);
+      if (match && (found < 0 || r.handshake < requests[size_t(found)].handshake)) found = id;
+    }
+    if (found >= 0) return found;
+    (void)lost;
+    if (op == HBM_ROW_PRE && (!any || refresh_on)) {
+      refresh_pre++;
+    } else if (op == HBM_ROW_PRE) {
+      // every waiting request of the bank is to the open row, and one of them reopens it
+      reopen_pre++;
+    } else if (unmatched_++ < 4) {
+      tb_.fail("PC " + text(pc_) + ": " + (op == HBM_ROW_ACT ? "ACT" : "PRE") + " to bank " + text(bank) +
+               (op == HBM_ROW_ACT ? " row " + text(row) : std::string()) + " serves no waiting request");
+    }
+    return -1;
+  }
+
+  void snapshot(int64_t now, bool column, bool column_busy, int op, int bank, int request) {
+    QueueCommand q{now, column, column_busy, now - phy_since_ > kDecisionLag, op, bank, request, half, {}};
+    for (int id : outstanding_) {
+      const OrderRequest& r = requests[size_t(id)];
+      // The interface gives no rule for a PRE while row hits wait. The order seen fits a hold on
+      // every PRE of the PC while any row hit waits, so such a PRE is left unchecked.
+      bool blocked = false;
+      if (r.next == NEXT_PRE) {
+        for (int other : outstanding_) {
+          const OrderRequest& o = requests[size_t(other)];
+          if (o.row == timing_.row(o.bank) && other != (column ? request : -1)) blocked = true;
+        }
+      }
+      q.waiting.push_back({id, r.next, r.legal, r.ready_since, blocked});
+    }
+    queue_commands.push_back(q);
+  }
+
+  void violation(RuleCounts& counts, const QueueCommand& q, const OrderRequest& z, const char* why) {
+    counts.violations++;
+    if (reported_++ >= 8) return;
+    const OrderRequest& y = requests[size_t(q.request)];
+    const char* names[] = {"", "ACT", "PRE", "PREA", "REFpb", "REFab"};
+    tb_.fail("cycle " + text(q.cycle) + ": " + (q.column ? (y.write ? "WR" : "RD") : names[q.op]) + " for " + describe(y) +
+             ", but " + describe(z) + " " + why);
+  }
+
+  TopBench& tb_;
+  int pc_;
+  PcTiming timing_;
+  std::deque<int> awaiting_[kNumPorts][2];
+  std::vector<int> outstanding_;
+  int channel_count_[kNumPorts][2] = {};
+  int unmatched_ = 0;
+  int reported_ = 0;
+  int64_t phy_since_ = 0;
+};
+
+// ADDRESSES ON THE TARGET PC
+// Host addresses of port 0, granule 0, by bank and row, with one address per column.
+class RowMap {
+ public:
+  RowMap(TopBench& tb, int pc) {
+    const TlmConfig& cfg = tb.tlm.regs.cfg;
+    for (uint64_t line = 0; line < (uint64_t(1) << 20); line++) {
+      const uint64_t addr = tb.host_addr(0, 0, line);
+      const SpecLocation loc = spec_locate(cfg, cfg.device_line(0, addr));
+      if (!loc.valid || loc.global_pc() != pc) continue;
+      std::vector<uint64_t>& cols = rows_[loc.bank][loc.row];
+      if (cols.empty()) cols.assign(16, 0);
+      cols[size_t(loc.col)] = addr;
+    }
+  }
+
+  // The index-th full row of a bank.
+  int row(int bank, int index) const {
+    int seen = 0;
+    for (const auto& entry : rows_[bank]) {
+      if (std::count(entry.second.begin(), entry.second.end(), 0u) == 0 && seen++ == index) return entry.first;
+    }
+    return -1;
+  }
+
+  uint64_t addr(int bank, int row, int col) const {
+    auto it = rows_[bank].find(row);
+    return it == rows_[bank].end() ? 0 : it->second[size_t(col)];
+  }
+
+ private:
+  std::map<int, std::vector<uint64_t>> rows_[kBanks];
+};
+
+// BRING-UP
+// Refresh is off from reset, so no REFpb or REFab falls between the queue commands.
+Layout bring_up(TopBench& tb, uint32_t sched, bool refresh, int trefi = 1560,
+                const std::vector<std::pair<int, uint32_t>>& timing = {}) {
+  tb.power_up([&] {
+    tb.tlm.regs.phy_ready_any = false;
+    tb.apb_write(kRegSchedCtrl, sched);
+    if (!refresh) tb.apb_write(kRegCtrl, 0);
+    if (trefi != 1560) tb.apb_write(kRegTrefi, uint32_t(trefi));
+    for (const auto& entry : timing) tb.apb_write(kRegTiming + 4 * uint32_t(entry.first), entry.second);
+  });
+  Layout layout = tb.basic_layout(false);
+  tb.program(layout);
+  return layout;
+}
+
+void set_phy(TopBench& tb, bool ready) {
+  for (int s = 0; s < kNumStacks; s++) tb.phy_ready[s] = ready;
+  tb.tlm.regs.phy_ready_any = ready;
+}
+
+// SCHED_CTRL is locked, so it is written with every PHY down.
+void write_sched(TopBench& tb, SchedWatch& watch, uint32_t value) {
+  set_phy(tb, false);
+  tb.run(4);
+  tb.apb_write(kRegSchedCtrl, value);
+  tb.apb_sync();
+  watch.half = age_half(int(value >> 16) & 0x3FF);
+}
+
+bool open_row(TopBench& tb, SchedWatch& watch, const RowMap& map, int bank, int row, int col) {
+  watch.read(map.addr(bank, row, col));
+  if (!watch.wait_all(4000, "the read that opens a row")) return false;
+  if (tb.pcs[size_t(kTargetPc)]->open_row(bank) != row) {
+    tb.fail("bank " + text(bank) + " is not open at row " + text(row) + " after a read to it");
+    return false;
+  }
+  return true;
+}
+
+std::string id_list(const std::vector<int>& ids) {
+  std::string s;
+  for (int id : ids) s += (s.empty() ? "" : " ") + text(id);
+  return s;
+}
+
+void expect_order(TopBench& tb, const SchedWatch& watch, const std::vector<int>& expected, const std::string& what) {
+  const std::vector<int> seen = watch.column_order(expected);
+  if (seen != expected) tb.fail(what + ": column order " + id_list(seen) + ", expected " + id_list(expected));
+}
+
+void report_rules(TopBench& tb, SchedWatch& watch, std::vector<std::string>& notes, uint64_t least_pairs) {
+  const SchedWatch::RuleCounts c = watch.check_rules();
+  watch.dump();
+  const uint64_t pairs = c.aged_first + c.aged_oldest + c.oldest_ready + c.hit_first + c.hit_before_miss;
+  if (pairs < least_pairs) tb.fail("the order rules compared only " + text(int64_t(pairs)) + " request pairs");
+  if (c.unmodeled * 10 > c.commands) {
+    tb.fail(text(int64_t(c.unmodeled)) + " of " + text(int64_t(c.commands)) + " queue commands were not legal in the order checker's timing");
+  }
+  notes.push_back(text(int64_t(c.commands)) + " queue commands checked, " + text(int64_t(c.unmodeled)) + " not modeled (" + text(int64_t(c.aged_first)) + " aged-first, " +
+                  text(int64_t(c.aged_oldest)) + " aged-oldest, " + text(int64_t(c.oldest_ready)) + " oldest-ready, " +
+                  text(int64_t(c.hit_first)) + " hit-first, " + text(int64_t(c.hit_before_miss)) + " hit-before-miss pairs, " +
+                  text(int64_t(c.violations)) + " violations)");
+}
+
+// Queues reads to the rows and drops every PHY once their ACTs are out, so that the reads wait in
+// the queue with their rows open and later requests to those rows are hits in the scheduler's own
+// sense. Returns the ids of the reads, or an empty list.
+std::vector<int> open_and_hold(TopBench& tb, SchedWatch& watch, const RowMap& map,
+                               const std::vector<std::array<int, 3>>& rows) {
+  std::vector<int> ids;
+  for (const auto& row : rows) ids.push_back(watch.read(map.addr(row[0], row[1], row[2])));
+  const bool seen = tb.run_until(
+      [&] {
+        for (int id : ids) {
+          if (!watch.activated(id)) return false;
+        }
+        return true;
+      },
+      4000, "the ACTs of the opening reads");
+  set_phy(tb, false);
+  if (!seen) return {};
+  for (int id : ids) {
+    if (watch.served(id)) {
+      tb.fail("an opening read issued before the PHY went down");
+      return {};
+    }
+  }
+  return ids;
+}
+
+int open_and_hold(TopBench& tb, SchedWatch& watch, const RowMap& map, int bank, int row, int col) {
+  const std::vector<int> ids = open_and_hold(tb, watch, map, {{bank, row, col}});
+  return ids.empty() ? -1 : ids[0];
+}
+
+// ROW HITS FIRST
+// A read opens row R0 of bank b and stays queued. A read to another row of b and then reads to R0
+// are queued behind it while the PHY is down. The hits must go first, in age order, then the miss.
+void test_sched_row_hit_first(TopBench& tb, std::vector<std::string>& notes) {
+  bring_up(tb, sched_value(kQueueDepth / 2, 1, 1023), false);
+  SchedWatch watch(tb, kTargetPc);
+  tb.on_cycle = [&watch] { watch.cycle(); };
+  watch.half = age_half(1023);
+  const RowMap map(tb, kTargetPc);
+
+  const int first_bank = int(tb.rng.below(16));
+  int rounds = 0;
+  for (int round = 0; round < 3 && !tb.stalled; round++) {
+    const int bank = (first_bank + 7 * round) % 16;
+    const int r0 = map.row(bank, 0), r1 = map.row(bank, 1), r2 = map.row(bank, 2);
+    if (r0 < 0 || r2 < 0) {
+      tb.fail("no three full rows on bank " + text(bank));
+      return;
+    }
+    const int opener = open_and_hold(tb, watch, map, bank, r0, 15);
+    if (opener < 0) return;
+
+    // the miss first, then the hits, and in round 1 a second miss among them
+    std::vector<int> hits = {opener}, misses;
+    misses.push_back(watch.read(map.addr(bank, r1, 0)));
+    for (int i = 0; i < kQueueDepth - 2; i++) {
+      if (round == 1 && i == kQueueDepth / 2) {
+        misses.push_back(watch.read(map.addr(bank, r2, 1)));
+        continue;
+      }
+      hits.push_back(watch.read(map.addr(bank, r0, i)));
+    }
+    if (!watch.fence()) return;
+    tb.run(20);
+    set_phy(tb, true);
+    if (!watch.wait_all(8000, "the queued reads")) return;
+
+    // every hit in age order, then the misses in age order
+    std::vector<int> expected = hits;
+    expected.insert(expected.end(), misses.begin(), misses.end());
+    expect_order(tb, watch, expected, "round " + text(round));
+    rounds++;
+  }
+ tb.drain();
+  tb.on_cycle = nullptr;
+  report_rules(tb, watch, notes, 0);
+  notes.push_back(text(rounds) + " rounds of " + text(kQueueDepth - 2) + " queued hits behind an older row miss");
+}
+
+// ROW LEFT OPEN
+// The requirement's row-hit-first read plainly: a request to the row that is open in its bank is a
+// row hit, whether or not another queued request has that row.
+void test_sched_open_row_hit(TopBench& tb, std::vector<std::string>& notes) {
+  bring_up(tb, sched_value(kQueueDepth / 2, 1, 1023), false);
+  SchedWatch watch(tb, kTargetPc);
+  tb.on_cycle = [&watch] { watch.cycle(); };
+  watch.half = age_half(1023);
+  const RowMap map(tb, kTargetPc);
+
+  // a lone read to the open row needs no PRE or ACT
+  const int first_bank = int(tb.rng.below(16));
+  int reopened = 0;
+  for (int round = 0; round < 4 && !tb.stalled; round++) {
+    const int bank = (first_bank + 5 * round) % 16;
+    const int r0 = map.row(bank, 0);
+    if (!open_row(tb, watch, map, bank, r0, 15)) return;
+    tb.run(40);
+    const size_t before = watch.commands.size();
+    watch.read(map.addr(bank, r0, round));
+    if (!watch.wait_all(4000, "the lone read")) return;
+    int row_commands = 0;
+    for (size_t i = before; i < watch.commands.size(); i++) {
+      if (!watch.commands[i].column && watch.commands[i].bank == bank) row_commands++;
+    }
+    if (row_commands) reopened++;
+  }
+  if (reopened) tb.fail(text(reopened) + " of 4 lone reads to the open row were served with a PRE and ACT of that row");
+
+  // an older miss and younger hits, with nothing of the open row queued
+  const int bank = (first_bank + 3) % 16;
+  const int r0 = map.row(bank, 1), r1 = map.row(bank, 2);
+  if (!open_row(tb, watch, map, bank, r0, 15)) return;
+  set_phy(tb, false);
+  std::vector<int> expected;
+  const int miss = watch.read(map.addr(bank, r1, 0));
+  for (int i = 0; i < kQueueDepth - 1; i++) expected.push_back(watch.read(map.addr(bank, r0, i)));
+  expected.push_back(miss);
+  if (!watch.fence()) return;
+  set_phy(tb, true);
+  if (!watch.wait_all(8000, "the queued reads")) return;
+  expect_order(tb, watch, expected, "hits to a row left open behind an older miss");
+  tb.drain();
+  tb.on_cycle = nullptr;
+  notes.push_back(text(reopened) + " of 4 lone reads to an open row reopened it; " + text(int64_t(watch.reopen_pre)) +
+                  " PREs closed a row that every waiting request of the bank hit");
+}
+
+// AGE CAP
+// A queue as in the row-hit test, with tCCD_L at 40 so that the hits outlast the age cap. The miss
+// may not be served before it can be aged, and no hit may go before it once it must be aged. With
+// the fill taking about 45 cycles, a cap of 200 makes the miss wait for at least one hit and go
+// before at least one, the cap of 64 checks the upper bound and that of 500 the lower.
+void test_sched_age_cap(TopBench& tb, std::vector<std::string>& notes) {
+  const int ccd_l = 40;
+  bring_up(tb, sched_value(kQueueDepth / 2, 1, 1023), false, 1560, {{kTimingCcdL, uint32_t(ccd_l)}});
+  SchedWatch watch(tb, kTargetPc);
+  tb.on_cycle = [&watch] { watch.cycle(); };
+  const RowMap map(tb, kTargetPc);
+
+  const int caps[3] = {64, 200, 500};
+  int bank = int(tb.rng.below(16));
+  int waited_for_hit = 0, went_before_hit = 0;
+  for (int phase = 0; phase < 3 && !tb.stalled; phase++) {
+    const int cap = caps[phase];
+    const int half = age_half(cap);
+    write_sched(tb, watch, sched_value(kQueueDepth / 2, 1, cap));
+    set_phy(tb, true);
+    tb.run(4);
+    bank = (bank + 5) % 16;
+    const int r0 = map.row(bank, 0), r1 = map.row(bank, 1);
+    const int opener = open_and_hold(tb, watch, map, bank, r0, 15);
+    if (opener < 0) return;
+    const int miss = watch.read(map.addr(bank, r1, 3));
+    std::vector<int> hits = {opener};
+    for (int i = 0; i < kQueueDepth - 2; i++) hits.push_back(watch.read(map.addr(bank, r0, i)));
+    if (!watch.fence()) return;
+    set_phy(tb, true);
+    if (!watch.wait_all(20000, "the queued reads")) return;
+
+    const OrderRequest& x = watch.requests[size_t(miss)];
+    int64_t pre = kNever;
+    for (const CommandSeen& c : watch.commands) {
+      if (!c.column && c.op == HBM_ROW_PRE && c.bank == bank && c.cycle > x.handshake && pre == kNever) pre = c.cycle;
+    }
+    const int64_t earliest = x.handshake + half + 2;
+    const int64_t must_aged = x.fenced + 2 * half + 1 + kDecisionLag;
+    int hits_before = 0, hits_late = 0;
+    for (int id : hits) {
+      const int64_t served = watch.requests[size_t(id)].served;
+      if (served < x.served) hits_before++;
+      if (served < x.served && served >= must_aged) hits_late++;
+    }
+    const std::string label = "age cap " + text(cap) + " (aged " + text(half + 2) + " to " + text(2 * half + 1) +
+                              " cycles after enqueue)";
+    if (pre == kNever) {
+      tb.fail(label + ": no PRE for the row miss");
+    } else if (pre < earliest && hits_before < int(hits.size())) {
+      tb.fail(label + ": the row miss's PRE came " + text(pre - x.handshake) +
+              " cycles after its handshake, before it could be aged, with hits queued");
+    }
+    if (hits_late > 0) tb.fail(label + ": " + text(hits_late) + " hits issued after the row miss had to be aged");
+    if (pre != kNever && pre > must_aged + tb.timing.rtp) {
+      tb.fail(label + ": the row miss's PRE came " + text(pre - x.fenced) + " cycles after its fence, limit " +
+              text(must_aged + tb.timing.rtp - x.fenced));
+    }
+    waited_for_hit += hits_before > 1;
+    went_before_hit += hits_before < int(hits.size());
+    notes.push_back(label + ": PRE " + text(pre - x.handshake) + " cycles after the handshake (fence at " +
+                    text(x.fenced - x.handshake) + "), " + text(hits_before) + " of " + text(int64_t(hits.size())) +
+                    " hits first");
+  }
+  if (!waited_for_hit || !went_before_hit) {
+    tb.fail("no cap made the row miss both wait for a queued hit and go before one");
+  }
+  tb.drain();
+  tb.on_cycle = nullptr;
+  report_rules(tb, watch, notes, 20);
+}
+
+// AGE ORDER
+// Reads to closed banks, then to other rows of the banks they opened, queued with the PHY down and
+// released in short bursts, so that the queue slots no longer follow age. Then a mixed queue of
+// reads and writes, each fenced on its own, released only once every entry is aged.
+void test_sched_age_order(TopBench& tb, std::vector<std::string>& notes) {
+  bring_up(tb, sched_value(kQueueDepth, 1, 1023), false);
+  SchedWatch watch(tb, kTargetPc);
+  tb.on_cycle = [&watch] { watch.cycle(); };
+  watch.half = age_half(1023);
+  const RowMap map(tb, kTargetPc);
+
+  // distinct banks, bank groups in turn, so that every miss is ready as soon as any younger one
+  std::vector<int> order;
+  int group_bank[4][4];
+  for (int g = 0; g < 4; g++) {
+    for (int k = 0; k < 4; k++) group_bank[g][k] = 4 * g + k;
+    for (int k = 3; k > 0; k--) std::swap(group_bank[g][k], group_bank[g][tb.rng.below(uint64_t(k + 1))]);
+  }
+  for (int k = 0; k < 4; k++) {
+    for (int g = 0; g < 4; g++) order.push_back(group_bank[g][k]);
+  }
+  order.resize(size_t(kQueueDepth));
+
+  set_phy(tb, false);
+  std::vector<int> first;
+  for (int bank : order) first.push_back(watch.read(map.addr(bank, map.row(bank, 0), int(tb.rng.below(16)))));
+  if (!watch.fence()) return;
+  set_phy(tb, true);
+  if (!watch.wait_all(8000, "reads to closed banks")) return;
+  expect_order(tb, watch, first, "reads to closed banks");
+  std::vector<int> act_order;
+  for (const CommandSeen& c : watch.commands) {
+    if (!c.column && c.op == HBM_ROW_ACT && c.request >= 0) act_order.push_back(c.request);
+  }
+  if (act_order != first) tb.fail("ACT order " + id_list(act_order) + ", expected " + id_list(first));
+
+  // waves of conflicts and hits, released a few cycles at a time
+  int waves = 0;
+  for (int wave = 0; wave < 6 && !tb.stalled; wave++) {
+    set_phy(tb, false);
+    tb.run(4);
+    while (watch.waiting() < size_t(kQueueDepth)) {
+      const int bank = int(tb.rng.below(16));
+      const int row = map.row(bank, int(tb.rng.below(3)));
+      const int col = int(tb.rng.below(16));
+      bool clash = false;
+      for (const OrderRequest& r : watch.requests) {
+        if (r.served == kNever && r.bank == bank && r.row == row && r.col == col) clash = true;
+      }
+      if (clash) continue;
+      watch.read(map.addr(bank, row, col));
+      if (!tb.run_until([&watch] { return watch.handshakes_done(); }, 2000, "a read handshake")) return;
+    }
+    if (!watch.fence()) return;
+    set_phy(tb, true);
+    tb.run(uint64_t(tb.rng.range(6, 30)));
+    waves++;
+  }
+  set_phy(tb, true);
+  if (!watch.wait_all(8000, "the waves")) return;
+
+  // every entry aged, reads and writes mixed
+  write_sched(tb, watch, sched_value(kQueueDepth, 1, 16));
+  const int half = watch.half;
+  std::vector<int> aged;
+  for (int i = 0; i < kQueueDepth && !tb.stalled; i++) {
+    int bank, row, col;
+    bool clash;
+    do {
+      bank = int(tb.rng.below(16));
+      row = map.row(bank, int(tb.rng.below(3)));
+      col = int(tb.rng.below(16));
+      clash = false;
+      for (int id : aged) {
+        const OrderRequest& r = watch.requests[size_t(id)];
+        if (r.bank == bank && r.row == row && r.col == col) clash = true;
+      }
+    } while (clash);
+    const uint64_t addr = map.addr(bank, row, col);
+    aged.push_back(tb.rng.chance(0.4) ? watch.write(addr, 900 + uint32_t(i)) : watch.read(addr));
+    if (!watch.fence()) return;
+  }
+  tb.run(uint64_t(2 * half + 1 + 2 * kDecisionLag));
+  set_phy(tb, true);
+  if (!watch.wait_all(8000, "the aged queue")) return;
+  const std::vector<int> aged_seen = watch.column_order(aged);
+  int inversions = 0;
+  for (size_t i = 1; i < aged_seen.size(); i++) inversions += aged_seen[i] < aged_seen[i - 1];
+
+  tb.drain();
+  tb.on_cycle = nullptr;
+  report_rules(tb, watch, notes, 100);
+  notes.push_back(text(waves) + " waves; aged queue served as " + id_list(aged_seen) + " (" + text(inversions) +
+                  " places where a younger aged request went first)");
+}
+
+// READ AND WRITE BATCHING
+// No batch may end above the low watermark within 15 cycles of its last WR, and a queue above the
+// high watermark must give one batch down to the low watermark. The interface does not define an
+// eligible read, and every RD leaves a cycle in which no read can issue, so the start of a batch
+// below the high watermark cannot be checked at the pins and is only reported.
+struct BatchCounts {
+  int64_t switches_to_write = 0, switches_to_read = 0, early_ends = 0;
+  int64_t reads = 0, writes = 0;
+};
+
+BatchCounts check_batches(TopBench& tb, SchedWatch& watch, size_t first_command, int low) {
+  watch.check_rules();
+  BatchCounts counts;
+  const int half = watch.half;
+  const std::vector<CommandSeen>& commands = watch.commands;
+  int64_t last_write = kLongAgo;
+  int last = -1;
+  for (size_t i = first_command; i < commands.size(); i++) {
+    const CommandSeen& c = commands[i];
+    if (!c.column) continue;
+    const int64_t t = c.cycle;
+    c.op ? counts.writes++ : counts.reads++;
+    bool aged = false;
+    int queued_writes = 0;
+    for (const OrderRequest& r : watch.requests) {
+      if (r.handshake == kNever || r.handshake > t || r.served < t) continue;
+      aged = aged || t >= r.handshake + half + 2;
+      if (r.write && r.enqueued_by < t - kDecisionLag && r.served > t) queued_writes++;
+    }
+    if (last == 0 && c.op == 1) counts.switches_to_write++;
+    // a batch that ends within 15 cycles of its last WR must be at the low watermark
+    if (last == 1 && c.op == 0) {
+      counts.switches_to_read++;
+      if (!aged && t - last_write <= 15 && queued_writes > low && counts.early_ends++ < 4) {
+        tb.fail("RD at cycle " + text(t) + " ended a batch " + text(t - last_write) + " cycles after its last WR with " +
+                text(queued_writes) + " writes queued, above the low watermark of " + text(low));
+      }
+    }
+    if (c.op == 1) last_write = t;
+    last = c.op;
+  }
+  return counts;
+}
+
+void test_sched_batching(TopBench& tb, std::vector<std::string>& notes) {
+  const int high = kQueueDepth == 16 ? 7 : 3;
+  const int low = kQueueDepth == 16 ? 3 : 1;
+  bring_up(tb, sched_value(high, low, 1023), false);
+  SchedWatch watch(tb, kTargetPc);
+  tb.on_cycle = [&watch] { watch.cycle(); };
+  watch.half = age_half(1023);
+  const RowMap map(tb, kTargetPc);
+
+  const int read_bank = int(tb.rng.below(16));
+  const int write_bank = (read_bank + 6) % 16;
+  const int read_row = map.row(read_bank, 0), write_row = map.row(write_bank, 0);
+  auto is_write = [&watch](int id) { return watch.requests[size_t(id)].write; };
+
+  // below the high watermark: every read, then the writes
+  std::vector<int> reads = open_and_hold(tb, watch, map, {{read_bank, read_row, 15}, {write_bank, write_row, 15}});
+  if (reads.empty()) return;
+  std::vector<int> writes;
+  for (int i = 0; i < kQueueDepth - 2 - (high - 1); i++) reads.push_back(watch.read(map.addr(read_bank, read_row, i)));
+  if (!watch.fence()) return;
+  for (int i = 0; i < high - 1; i++) writes.push_back(watch.write(map.addr(write_bank, write_row, i), 100 + uint32_t(i)));
+  if (!watch.fence()) return;
+  set_phy(tb, true);
+  if (!watch.wait_all(8000, "the queue below the high watermark")) return;
+  std::vector<int> all = reads;
+  all.insert(all.end(), writes.begin(), writes.end());
+  std::vector<int> seen = watch.column_order(all);
+  size_t last_read = 0, first_write = seen.size();
+  for (size_t i = 0; i < seen.size(); i++) {
+    if (!is_write(seen[i])) last_read = i;
+    if (is_write(seen[i]) && first_write == seen.size()) first_write = i;
+  }
+  // The interface does not define an eligible read, so writes below the high watermark may go
+  // in a cycle in which no read can issue. That is reported, and check_batches holds the rest.
+  const bool writes_waited = first_write > last_read;
+
+  // above it: a batch down to the low watermark, the reads, then the rest of the writes
+  reads = open_and_hold(tb, watch, map, {{read_bank, read_row, 14}, {write_bank, write_row, 14}});
+  if (reads.empty()) return;
+  writes.clear();
+  for (int i = 0; i < kQueueDepth - 2 - (high + 1); i++) reads.push_back(watch.read(map.addr(read_bank, read_row, i)));
+  if (!watch.fence()) return;
+  for (int i = 0; i < high + 1; i++) writes.push_back(watch.write(map.addr(write_bank, write_row, i), 200 + uint32_t(i)));
+  if (!watch.fence()) return;
+  set_phy(tb, true);
+  if (!watch.wait_all(8000, "the queue above the high watermark")) return;
+  all = reads;
+  all.insert(all.end(), writes.begin(), writes.end());
+  seen = watch.column_order(all);
+  // The specification does not say whether a write can issue while hbm_phy_ready is low, so the
+  // switch to writes may follow one read.
+  size_t at = 0;
+  while (at < seen.size() && at < 1 && !is_write(seen[at])) at++;
+  size_t batch = 0;
+  while (at < seen.size() && is_write(seen[at])) {
+    at++;
+    batch++;
+  }
+  if (batch != size_t(high + 1 - low)) {
+    tb.fail(text(high + 1) + " writes above the high watermark: first batch of " + text(int64_t(batch)) + " writes, expected " +
+            text(high + 1 - low) + " (column order " + id_list(seen) + ", writes are " + id_list(writes) + ")");
+  }
+
+  // steady mix, two reads to a write, on one row of each of four banks
+  std::vector<std::array<int, 3>> read_lines, write_lines;
+  for (int k = 0; k < 4; k++) {
+    const int bank = (read_bank + 4 * k + 1) % 16;
+    for (int c = 0; c < 16; c++) (c % 3 == 0 ? write_lines : read_lines).push_back({bank, map.row(bank, 1), c});
+  }
+  const uint64_t stream_cycles = 3000;
+  const uint64_t stream_end = tb.cycle + stream_cycles;
+  uint32_t salt = 1000;
+  int64_t reads_made = 0, writes_made = 0;
+  tb.on_cycle = [&] {
+    watch.cycle();
+    if (tb.cycle >= stream_end) return;
+    AxiHostAgent& host = *tb.hosts[0];
+    while (host.queued_reads() + host.outstanding() < size_t(3 * kQueueDepth)) {
+      const auto& line = read_lines[tb.rng.below(read_lines.size())];
+      watch.read(map.addr(line[0], line[1], line[2]));
+      reads_made++;
+    }
+    while (2 * writes_made < reads_made && host.queued_writes() < 2) {
+      const auto& line = write_lines[tb.rng.below(write_lines.size())];
+      watch.write(map.addr(line[0], line[1], line[2]), salt++);
+      writes_made++;
+    }
+  };
+  tb.run(stream_cycles);
+  tb.on_cycle = [&watch] { watch.cycle(); };
+  if (!watch.wait_all(20000, "the steady mix")) return;
+  const BatchCounts counts = check_batches(tb, watch, 0, low);
+  if (counts.reads < 300 || counts.writes < 100) {
+    tb.fail("only " + text(counts.reads) + " reads and " + text(counts.writes) + " writes");
+  }
+  if (counts.switches_to_write < 10) tb.fail("only " + text(counts.switches_to_write) + " batches");
+  tb.drain();
+  tb.on_cycle = nullptr;
+  tb.check_counters();
+  report_rules(tb, watch, notes, 0);
+  notes.push_back("watermarks " + text(high) + "/" + text(low) + ": writes below the high watermark " +
+                  (writes_waited ? "waited for every read" : "went among the reads") + ", first batch " + text(int64_t(batch)) +
+                  " writes; all phases " +
+                  text(counts.reads) + " reads, " + text(counts.writes) + " writes in " + text(counts.switches_to_write) +
+                  " batches (" + text(counts.writes / std::max<int64_t>(1, counts.switches_to_write)) + " writes each on average), " +
+                  text(counts.early_ends) + " ended above the low watermark");
+}
+
+// REFRESH ROUND-ROBIN OVER IDLE BANKS
+// While every PC is idle, each PC's REFpbs must follow one fixed cycle through its 16 banks, at
+// the reset tick period, hot, and at a period of 800. At the reset period the target PC also takes
+// reads on four banks at a time. No REFpb may go to a bank with a queued request, and none may pass
+// over an idle bank that could certainly be refreshed.
+struct RefreshSeen {
+  std::vector<int> banks[kNumPcs];
+  std::vector<int64_t> cycles[kNumPcs];
+  uint64_t refab[kNumPcs] = {};
+};
+
+// Checks the REFpbs of every PC from index from[g] on. Returns how many PCs kept a fixed cycle,
+// and the target PC's cycle in order.
+int check_idle_cycle(TopBench& tb, const RefreshSeen& seen, const std::vector<size_t>& from, const std::string& label,
+                     std::vector<int>& target_order, int& reported) {
+  int fixed = 0;
+  target_order.clear();
+  for (int g = 0; g < kNumPcs; g++) {
+    const std::vector<int> s(seen.banks[g].begin() + long(from[size_t(g)]), seen.banks[g].end());
+    if (s.size() < size_t(kBanks + 1)) {
+      if (reported++ < 6) tb.fail(label + ": PC " + text(g) + " issued only " + text(int64_t(s.size())) + " REFpb while idle");
+      continue;
+    }
+    std::set<int> distinct(s.begin(), s.begin() + kBanks);
+    bool periodic = distinct.size() == size_t(kBanks);
+    for (size_t i = kBanks; i < s.size(); i++) periodic = periodic && s[i] == s[i - kBanks];
+    if (!periodic) {
+      if (reported++ < 6) {
+        std::string list;
+        for (size_t i = 0; i < std::min<size_t>(s.size(), 36); i++) list += " " + text(s[i]);
+        tb.fail(label + ": PC " + text(g) + " idle REFpb order is not one fixed cycle through the 16 banks:" + list);
+      }
+      continue;
+    }
+    fixed++;
+    if (g == kTargetPc) target_order.assign(s.begin(), s.begin() + kBanks);
+  }
+  return fixed;
+}
+
+void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
+  const int trefi = 1560;
+  bring_up(tb, sched_value(kQueueDepth / 2, 1, 256), true, trefi);
+  SchedWatch watch(tb, kTargetPc);
+  watch.refresh_on = true;
+  const RowMap map(tb, kTargetPc);
+  const PcTiming& timing = watch.timing();
+  RefreshSeen seen;
+  std::vector<int> cycle_order;  // the target PC's order under traffic
+  bool busy_phase = false;
+  uint64_t skips = 0, checked = 0;
+  std::deque<int64_t> ticks;
+  int reported = 0;
+
+  tb.on_cycle = [&] {
+    watch.cycle();
+    if (!tb.rst_n) return;
+    const int64_t now = int64_t(tb.cycle);
+    for (int g = 0; g < kNumPcs; g++) {
+      if (!get_bits(tb.dut->hbm_row_valid, g, 1)) continue;
+      const int op = int(get_bits(tb.dut->hbm_row_cmd, g * 3, 3));
+      const int bank = int(get_bits(tb.dut->hbm_row_bank, g * 4, 4));
+      if (op == HBM_ROW_REFAB) seen.refab[g]++;
+      if (op != HBM_ROW_REFPB) continue;
+      seen.banks[g].push_back(bank);
+      seen.cycles[g].push_back(now);
+
+      // the banks passed over since the last REFpb must not be certain candidates
+      if (g != kTargetPc || !busy_phase || seen.banks[g].size() < 2) continue;
+      const HbmPcModel& model = *tb.pcs[size_t(g)];
+      const int previous = seen.banks[g][seen.banks[g].size() - 2];
+      const int window = 20;
+      const bool tick_near = !ticks.empty() && ticks.back() >= now - window;
+      // A REFpb to a bank that owes at most one needs both pace credits. The model's tick can lead
+      // the block's by two cycles, which we count as one refresh either way.
+      const bool two_credits = model.owed(bank) <= 0;
+      const size_t at = size_t(std::find(cycle_order.begin(), cycle_order.end(), previous) - cycle_order.begin());
+      checked++;
+      for (int step = 1; step < kBanks; step++) {
+        const int k = cycle_order[(at + size_t(step)) % size_t(kBanks)];
+        if (k == bank) break;
+        const int owed = model.owed(k) - 1 - (tick_near ? 1 : 0);
+        const bool owes = two_credits ? owed > 1 - tb.timing.pullin_limit : owed >= 2;
+        const bool idle = watch.last_outstanding[k] < now - window;
+        const bool closed = !timing.open(k) && timing.closed_at(k) < now - window - tb.timing.rp;
+        const bool rested = timing.refreshed_at(k) < now - window - tb.timing.rfcpb;
+        if (owes && idle && closed && rested) {
+          if (skips++ < 4) {
+            tb.fail("PC " + text(g) + ": REFpb to bank " + text(bank) + " after bank " + text(previous) +
+                    " passed over idle bank " + text(k) + ", which owes " + text(model.owed(k)));
+          }
+          break;
+        }
+      }
+    }
+    if (tb.tick_now[0]) ticks.push_back(now);
+  };
+
+  auto mark = [&seen] {
+    std::vector<size_t> from(kNumPcs);
+    for (int g = 0; g < kNumPcs; g++) from[size_t(g)] = seen.banks[g].size() + 4;
+    return from;
+  };
+
+  // every PC idle at the reset period
+  std::vector<size_t> from = mark();
+  tb.run(uint64_t(3 * trefi / 2 + 800));
+  std::vector<int> order_cold;
+  const int fixed_cold = check_idle_cycle(tb, seen, from, "tREFI 1560", order_cold, reported);
+
+  // reads on four banks at a time, against the cold order or, without one, ascending banks
+  cycle_order = order_cold;
+  if (cycle_order.size() != size_t(kBanks)) {
+    cycle_order.clear();
+    for (int b = 0; b < kBanks; b++) cycle_order.push_back(b);
+  }
+  busy_phase = true;
+  const size_t busy_from = seen.banks[kTargetPc].size();
+  const int first_busy = int(tb.rng.below(16));
+  for (int phase = 0; phase < 2 && !tb.stalled; phase++) {
+    std::vector<int> busy;
+    for (int k = 0; k < 4; k++) busy.push_back((first_busy + 3 * k + 8 * phase) % kBanks);
+    const uint64_t end = tb.cycle + uint64_t(4 * trefi / 5);
+    while (tb.cycle < end && !tb.stalled) {
+      AxiHostAgent& host = *tb.hosts[0];
+      while (host.queued_reads() + host.outstanding() < size_t(2 * kQueueDepth)) {
+        const int bank = busy[tb.rng.below(busy.size())];
+        watch.read(map.addr(bank, map.row(bank, int(tb.rng.below(2))), int(tb.rng.below(16))));
+      }
+      tb.step();
+    }
+  }
+  if (!watch.wait_all(20000, "the reads to the busy banks")) return;
+  tb.run(400);
+  busy_phase = false;
+  const size_t busy_to = seen.banks[kTargetPc].size();
+
+  // every PC idle and every stack hot
+  for (int s = 0; s < kNumStacks; s++) tb.temp[s].set(230);
+  tb.run(200);
+  uint64_t refab_before = 0;
+  for (int g = 0; g < kNumPcs; g++) refab_before += seen.refab[g];
+  from = mark();
+  tb.run(uint64_t(trefi / 2 + 600));
+  std::vector<int> order_hot;
+  const int fixed_hot = check_idle_cycle(tb, seen, from, "hot", order_hot, reported);
+  uint64_t refab_hot = 0;
+  for (int g = 0; g < kNumPcs; g++) refab_hot += seen.refab[g];
+  refab_hot -= refab_before;
+  for (int s = 0; s < kNumStacks; s++) tb.temp[s].set(100);
+
+  // every PC idle at a period of 800, written with every PHY down
+  set_phy(tb, false);
+  tb.run(4);
+  tb.apb_write(kRegTrefi, 800);
+  tb.apb_sync();
+  set_phy(tb, true);
+  tb.run(200);
+  from = mark();
+  tb.run(800 + 500);
+  std::vector<int> order_800;
+  const int fixed_800 = check_idle_cycle(tb, seen, from, "tREFI 800", order_800, reported);
+
+  // no REFpb to a bank with a queued request, from the channel order after the run
+  watch.derive_enqueue_bounds();
+  uint64_t busy_refpb = 0;
+  const std::vector<int>& banks = seen.banks[kTargetPc];
+  for (size_t i = busy_from; i < busy_to; i++) {
+    const int64_t t = seen.cycles[kTargetPc][i];
+    for (const OrderRequest& r : watch.requests) {
+      if (r.bank == banks[i] && r.enqueued_by < t - kDecisionLag && r.served > t) {
+        if (busy_refpb++ < 4) tb.fail("REFpb to bank " + text(banks[i]) + " at cycle " + text(t) + " while " + watch.describe(r) + " was queued");
+        break;
+      }
+    }
+  }
+  tb.on_cycle = nullptr;
+  tb.drain();
+  if (checked < 15) tb.fail("only " + text(int64_t(checked)) + " REFpbs were checked against the round-robin under traffic");
+  auto order_text = [](const std::vector<int>& order) {
+    std::string t;
+    for (int b : order) t += (t.empty() ? "" : ",") + text(b);
+    return order.empty() ? std::string("none") : t;
+  };
+  notes.push_back("PCs with one fixed idle cycle: " + text(fixed_cold) + " of " + text(kNumPcs) + " at tREFI 1560 (target " +
+                  order_text(order_cold) + "), " + text(fixed_hot) + " hot, " + text(fixed_800) + " at tREFI 800; " +
+                  text(int64_t(refab_hot)) + " REFab on idle hot PCs; " + text(int64_t(checked)) +
+                  " REFpbs checked against the round-robin under traffic, " + text(int64_t(skips)) + " passed over an idle bank, " +
+                  text(int64_t(busy_refpb)) + " went to a busy bank");
+}
+
+const ExtraTestRegistration registrations[] = {
+    ExtraTest{"sched_row_hit_first", test_sched_row_hit_first, 3, false},
+    ExtraTest{"sched_open_row_hit", test_sched_open_row_hit, 3, false},
+    ExtraTest{"sched_age_cap", test_sched_age_cap, 3, false},
+    ExtraTest{"sched_age_order", test_sched_age_order, 3, false},
+    ExtraTest{"sched_batching", test_sched_batching, 3, false},
+    ExtraTest{"refresh_round_robin", test_refresh_round_robin, 3, false},
+};
+
+}  // namespace

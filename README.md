@@ -134,6 +134,9 @@ and other builds for most of its time, and the eight-core run had the machine to
 | The ingress read tracker's oldest-first R pick is approximate. | The pick rotates from just past the youngest entry, so an old entry that the allocator skipped can lose to a younger one. |
 | Under a nearly full write pool, a PC in write mode drains all its writes once it has entered write mode. | It leaves write mode only after 15 cycles with no write able to go. |
 | When a row group's root leaves and a later PRE closes that bank, the former members precharge and reopen the same row in turn. | This costs bandwidth only. |
+| A request to a row left open, with nothing of that row queued, is served with a PRE and an ACT of that same row, and an older miss to the bank goes first (sched_open_row_hit). | The scheduler keeps no open row per bank, so only requests that an ACT or a queued hit of their row marks are row hits. |
+| A write batch returns to reads above the low watermark whenever no write can issue for a cycle (sched_batching). | In a steady 2:1 mix on one PC of the small build this gives about two writes per batch. The interface specification allows a return only at the low watermark, on an aged read or after 15 cycles with no write able to go. |
+| Idle REFpbs are not round-robin at every tick period (refresh_round_robin). | Each PC's scan moves one bank per cycle, so the REFpbs step by the pace period modulo 16. They are ascending at tREFI 1560, skip every second bank at 800 and alternate between two banks while hot. Under traffic a bank can be refreshed twice in a row while an idle bank is passed over. The refresh bounds still hold. |
 | The rebalancer's table walk has no unit testbench. | Its temperature path is tested in `dv/thermal`, and the walk at the top level (top_mig_auto_hot) and by the register test. A few arms of `hbc_migrate` and `hbc_rebalancer` are never run (`doc/test_plan.rst`). |
 | The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads. | Larger models did not finish in five minutes. `model/README.md` lists what each leaves out. |
 | In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch. | Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot. |

@@ -55,6 +55,12 @@ for narrow WRAP bursts that return to their first line, because the number of li
 those is not fixed. A write whose region is disabled while it is in flight may or may not land,
 so its bytes are left unchecked afterwards.
 
+The scheduler tests (`sched_*`, `refresh_round_robin`) cannot see when a request enters its PC
+queue, so they bound that cycle by the address handshake, by an OWNER write to an unused granule
+made 32 cycles later (a fence), and by the first command of any later request of the same channel.
+Their order checker accepts every order that these bounds and the DRAM timing leave open. The rules
+and the points the specification leaves free are listed in `doc/test_plan.rst`.
+
 ## Measurements
 
 `perf_full` and `perf_half` run the uniformly random 64-byte workload (two reads for every write,
