@@ -161,8 +161,9 @@ test adds to these checks.
      - the expected table after every rebalancer step, the floor share, INT_STATUS bit 3
    * - row-hit-first selection, age matrix order
      - sched_row_hit_first, sched_open_row_hit (known issue), sched_age_order
-     - the command order on one PC: queued hits in age order before an older miss, oldest ready first
-       among equals, and oldest ready first among aged requests in either direction
+     - the command order on one PC: queued hits in age order before an older miss and no PRE of their
+       bank before the last of them, oldest ready first among equals and among aged requests in either
+       direction, and young row hits held until every aged request has gone
    * - age cap
      - sched_age_cap
      - the miss's PRE inside the aged window of Scheduling parameters at caps of 64, 200 and 500, and
@@ -186,8 +187,10 @@ made 32 cycles after the handshake, because that write is a fence. It also comes
 command of any later request of the same channel, because each channel is admitted in order.
 
 The order checker in ``dv/top/sched_feature_tests.cpp`` keeps the DRAM timing table for that PC and
-knows in every cycle which waiting request could legally take its next command (ACT, PRE, RD or WR)
-and since when. At every queue command it applies these rules:
+knows in every cycle which waiting request could legally take its next command (ACT, PRE, RD or WR).
+It counts a request as ready from the cycle its own bank allows that command, and requires the rules
+across banks (tRRD, tFAW, tCCD, tWTR, tRTW) only in the cycle of the check, because a design sees
+its own bank counters a cycle or two late. At every queue command it applies these rules:
 
 * While a request must be aged, no request that cannot yet be aged issues.
 * An older request that must be aged, whose command goes on the same bus and was ready no later, is
@@ -196,20 +199,24 @@ and since when. At every queue command it applies these rules:
   passed over.
 * With nothing aged, no PRE closes a row that a queued row hit still addresses.
 * With nothing aged and only reads waiting, no ACT or PRE goes on a cycle with an idle column bus
-  while a row hit has been ready for the whole decision. The first cycle after ``hbm_phy_ready``
-  rises is left out, because the first column command then comes a cycle after a row command.
+  while a row hit has been legal for the three cycles of the selection. The first cycles after
+  ``hbm_phy_ready`` rises are left out, because the first column command then comes a cycle after a
+  row command.
 
-It allows six cycles from a selection to its command at the pins, counts a request to an open row as
-a row hit only once the ACT of its row came while it was queued or it was queued behind a hit of that
-row, and leaves a PRE unchecked while any row hit of the PC waits. These follow the Pseudo-channel
-scheduler section of the architecture notes, because the interface specification gives no row-hit
-or PRE rule. sched_open_row_hit checks the plain reading of the requirement instead, and fails.
+It allows six cycles from a selection to its command at the pins. It counts a request to an open row
+as a row hit only once the ACT of its row came while it was queued or it was queued behind a hit of
+that row. It leaves a PRE unchecked while any row hit of the PC waited in the last six cycles, and
+checks a PRE only for the hit rule when an older request to the open row waits, because that PRE can
+reopen the row for it. These follow the Pseudo-channel scheduler section of the architecture notes,
+because the interface specification gives no row-hit or PRE rule. sched_open_row_hit checks the
+plain reading of the requirement instead, and fails.
 
 The interface specification leaves these points open, and the tests check only what it states:
 
 * what a row hit is, and whether a PRE waits for row hits of its own bank or of the whole PC,
 * whether "oldest first" among aged requests means the oldest waits for its bank's timing or the
-  oldest ready goes first (the aged queue of sched_age_order was served in strict age order),
+  oldest ready goes first. The checker takes the second. In sched_age_order a younger aged request
+  went ahead of an older one in the small build's aged queue of 6 and in the large build's of 14,
 * what an eligible read is. Every RD leaves a cycle in which no read can issue, so a write below the
   high watermark may start a batch after any RD, and the turnaround count has no bound,
 * the direction and start of the refresh round-robin.

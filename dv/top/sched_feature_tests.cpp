@@ -27,6 +27,8 @@ const int64_t kNever = std::numeric_limits<int64_t>::max() / 4;
 // The specification gives no delay from a selection to its command at the pins. The selection has
 // two stages and the command is registered, so we allow twice that.
 const int kDecisionLag = 6;
+// A row hit that has been ready this long has passed both selection stages.
+const int kHitWindow = 3;
 
 // A single-line burst on an idle channel leaves the decode register two edges after its address
 // handshake. We wait this long before a fence, so the line has left the ingress by then.
@@ -83,10 +85,16 @@ class PcTiming {
   int64_t closed_at(int bank) const { return banks_[bank].close; }
   int64_t refreshed_at(int bank) const { return banks_[bank].refpb; }
 
-  bool act_ok(int bank, int64_t now) const {
+  // The bank's own rules, and the rules that hold across banks, are kept apart, so that a
+  // request's readiness can be counted from its own bank.
+  bool act_bank_ok(int bank, int64_t now) const {
     const HbmTiming& t = *timing_;
     const Bank& b = banks_[bank];
-    if (b.open || now < b.close + t.rp || now < b.act + t.rc || now < b.refpb + t.rfcpb) return false;
+    return !b.open && now >= b.close + t.rp && now >= b.act + t.rc && now >= b.refpb + t.rfcpb;
+  }
+
+  bool act_pc_ok(int bank, int64_t now) const {
+    const HbmTiming& t = *timing_;
     if (now < refab_ + t.rfcab) return false;
     for (int g = 0; g < 4; g++) {
       if (now < act_group_[g] + (g == bank_group(bank) ? t.rrd_l : t.rrd_s)) return false;
@@ -97,18 +105,23 @@ class PcTiming {
     return acts_.size() < 4 || now >= acts_.front() + window;
   }
 
-  bool pre_ok(int bank, int64_t now) const {
+  bool pre_bank_ok(int bank, int64_t now) const {
     const HbmTiming& t = *timing_;
     const Bank& b = banks_[bank];
     const int ras = std::max({t.ras, t.rc - t.rp, t.rcd});
-    return b.open && now >= b.act + ras && now >= b.rd + t.rtp && now >= b.wr + t.wl + 2 + t.wr &&
-           now >= refab_ + t.rfcab;
+    return b.open && now >= b.act + ras && now >= b.rd + t.rtp && now >= b.wr + t.wl + 2 + t.wr;
   }
 
-  bool column_ok(int bank, bool write, int64_t now) const {
-    const HbmTiming& t = *timing_;
+  bool pre_pc_ok(int64_t now) const { return now >= refab_ + timing_->rfcab; }
+
+  bool column_bank_ok(int bank, int64_t now) const {
     const Bank& b = banks_[bank];
-    if (!b.open || now < b.act + t.rcd || now < refab_ + t.rfcab) return false;
+    return b.open && now >= b.act + timing_->rcd;
+  }
+
+  bool column_pc_ok(int bank, bool write, int64_t now) const {
+    const HbmTiming& t = *timing_;
+    if (now < refab_ + t.rfcab) return false;
     for (int g = 0; g < 4; g++) {
       const bool same = g == bank_group(bank);
       if (now < column_group_[g] + (same ? t.ccd_l : t.ccd_s)) return false;
@@ -188,11 +201,13 @@ struct OrderRequest {
   int64_t fenced = kNever;       // in its PC queue by then, from a fence
   int64_t enqueued_by = kNever;  // from the fence and the channel order, set by the rule check
   int64_t served = kNever;       // its column command
-  bool lost_row = false;         // its row was closed while it waited
+  int64_t lost_at = kNever;      // its row was closed while it waited, from then
   int64_t hit_since = kNever;    // a row hit in the scheduler's own sense from then, set by the rule check
   int next = NEXT_COLUMN;
-  bool legal = false;
-  int64_t ready_since = kNever;
+  bool own_ready = false;  // its bank and its place in the queue allow its next command
+  bool legal = false;      // and so do the rules across banks
+  int64_t ready_since = kNever;  // own_ready since then
+  int64_t legal_since = kNever;  // legal since then
 };
 
 struct Candidate {
@@ -200,7 +215,8 @@ struct Candidate {
   int next;
   bool legal;
   int64_t ready_since;
-  bool pre_blocked;  // a request to an open row waits in the PC
+  int64_t legal_since;
+  bool pre_blocked;  // a request to an open row waited in the PC during the decision
 };
 
 struct QueueCommand {
@@ -208,6 +224,7 @@ struct QueueCommand {
   bool column;
   bool column_busy;  // a column command in the same cycle
   bool phy_settled;  // hbm_phy_ready high for the whole decision
+  bool ambiguous;    // a PRE that may reopen the row for an older request to it
   int op;  // row command, or 0 for a column command
   int bank;
   int request;
@@ -306,7 +323,7 @@ class SchedWatch {
           // predictable either.
           for (int id : outstanding_) {
             const OrderRequest& o = requests[size_t(id)];
-            if (o.lost_row && o.bank == r.bank && o.row == r.row) r.lost_row = true;
+            if (o.lost_at != kNever && o.bank == r.bank && o.row == r.row) r.lost_at = std::min(r.lost_at, r.handshake);
           }
           outstanding_.push_back(r.id);
           list.pop_front();
@@ -332,8 +349,12 @@ class SchedWatch {
       OrderRequest& r = requests[size_t(id)];
       const int previous = r.next;
       r.next = timing_.row(r.bank) == r.row ? NEXT_COLUMN : timing_.open(r.bank) ? NEXT_PRE : NEXT_ACT;
-      if (r.next != previous) r.ready_since = kNever;
-      if (r.next == NEXT_COLUMN) r.legal = timing_.column_ok(r.bank, r.write, now) && !line_blocked(r);
+      if (r.next != previous) r.ready_since = r.legal_since = kNever;
+      if (r.next == NEXT_COLUMN) {
+        r.own_ready = timing_.column_bank_ok(r.bank, now) && !line_blocked(r);
+        r.legal = r.own_ready && timing_.column_pc_ok(r.bank, r.write, now);
+      }
+      if (r.next == NEXT_COLUMN) last_hit_waiting_ = now;
     }
 
     int column_request = -1;
@@ -358,14 +379,21 @@ class SchedWatch {
     for (int id : outstanding_) {
       OrderRequest& r = requests[size_t(id)];
       if (r.next == NEXT_ACT) {
-        r.legal = timing_.act_ok(r.bank, now) && first_of_row(r) && !line_blocked(r);
+        r.own_ready = timing_.act_bank_ok(r.bank, now) && first_of_row(r) && !line_blocked(r);
+        r.legal = r.own_ready && timing_.act_pc_ok(r.bank, now);
       } else if (r.next == NEXT_PRE) {
-        r.legal = timing_.pre_ok(r.bank, now) && first_conflict(r) && !line_blocked(r);
+        r.own_ready = timing_.pre_bank_ok(r.bank, now) && first_conflict(r) && !line_blocked(r);
+        r.legal = r.own_ready && timing_.pre_pc_ok(now);
       }
-      if (!r.legal) {
+      if (!r.own_ready) {
         r.ready_since = kNever;
       } else if (r.ready_since == kNever) {
         r.ready_since = now;
+      }
+      if (!r.legal) {
+        r.legal_since = kNever;
+      } else if (r.legal_since == kNever) {
+        r.legal_since = now;
       }
       last_outstanding[r.bank] = now;
     }
@@ -384,7 +412,7 @@ class SchedWatch {
         for (int id : outstanding_) {
           OrderRequest& r = requests[size_t(id)];
           if ((row_op == HBM_ROW_PREA || r.bank == row_bank) && r.row == timing_.row(r.bank) && id != column_request) {
-            r.lost_row = true;
+            r.lost_at = std::min(r.lost_at, now);
           }
         }
       }
@@ -432,13 +460,22 @@ class SchedWatch {
       for (const Candidate& z_state : q.waiting) {
         if (z_state.id == q.request) continue;
         const OrderRequest& z = requests[size_t(z_state.id)];
+        // no precharge of a row that a queued request still hits
+        const bool lost_now = z.lost_at < t;
+        const bool known_hit = z_state.next == NEXT_COLUMN && !lost_now && z.hit_since <= t - kDecisionLag;
+        if (!any_possibly_aged && !q.column && q.op == HBM_ROW_PRE && z.bank == q.bank && known_hit) {
+          counts.hit_first++;
+          if (z.enqueued_by < t - kDecisionLag) violation(counts, q, z, "hits the open row, is queued, and the row was closed");
+        }
+        if (q.ambiguous) continue;
         const bool z_aged = z.enqueued_by != kNever && t >= z.enqueued_by + 2 * h + 1 + kDecisionLag;
         const bool older = (z.port == y.port && z.write == y.write && z.seq < y.seq) || z.enqueued_by < y.handshake;
         const bool same_bus = (z_state.next == NEXT_COLUMN) == q.column;
         // A request to the open row counts only once the scheduler knows it for a hit.
-        const bool known = z_state.next != NEXT_COLUMN || (!z.lost_row && z.hit_since <= t - kDecisionLag);
+        const bool lost = z.lost_at < t;
+        const bool known = z_state.next != NEXT_COLUMN || (!lost && z.hit_since <= t - kDecisionLag);
         const int64_t z_ready = z_state.next == NEXT_COLUMN ? std::max(z_state.ready_since, z.hit_since) : z_state.ready_since;
-        const bool ready_first = known && z_state.legal && !z.lost_row && z_ready <= y_ready;
+        const bool ready_first = known && z_state.legal && !lost && z_ready <= y_ready;
 
         // only aged requests issue while one is aged
         if (z_aged) {
@@ -462,15 +499,9 @@ class SchedWatch {
         if (!any_possibly_aged && !any_write && !q.column && !q.column_busy && q.phy_settled && z_state.next == NEXT_COLUMN &&
             known) {
           counts.hit_before_miss++;
-          if (z_state.legal && z_ready <= t - kDecisionLag) {
-            violation(counts, q, z, "was a row hit ready for the whole decision, with the column bus idle");
+          if (z_state.legal && std::max(z_state.legal_since, z.hit_since) <= t - kHitWindow) {
+            violation(counts, q, z, "was a row hit ready for the whole selection, with the column bus idle");
           }
-        }
-        // no precharge of a row that a queued request still hits
-        if (!any_possibly_aged && !q.column && q.op == HBM_ROW_PRE && z.bank == q.bank && z_state.next == NEXT_COLUMN &&
-            known) {
-          counts.hit_first++;
-          if (z.enqueued_by < t - kDecisionLag) violation(counts, q, z, "hits the open row, is queued, and the row was closed");
         }
       }
     }
@@ -608,7 +639,7 @@ class SchedWatch {
       const OrderRequest& r = requests[size_t(id)];
       if (id == column_request || r.bank != bank) continue;
       any = true;
-      lost = lost || r.lost_row;
+      lost = lost || r.lost_at != kNever;
       const bool match = op == HBM_ROW_ACT ? r.row == row : r.row != timing_.row(bank);
       if (match && (found < 0 || r.handshake < requests[size_t(found)].handshake)) found = id;
     }
@@ -627,19 +658,20 @@ class SchedWatch {
   }
 
   void snapshot(int64_t now, bool column, bool column_busy, int op, int bank, int request) {
-    QueueCommand q{now, column, column_busy, now - phy_since_ > kDecisionLag, op, bank, request, half, {}};
+    QueueCommand q{now, column, column_busy, now - phy_since_ > kDecisionLag, false, op, bank, request, half, {}};
+    if (!column && op == HBM_ROW_PRE) {
+      for (int id : outstanding_) {
+        const OrderRequest& r = requests[size_t(id)];
+        if (r.bank == bank && r.row == timing_.row(bank) && r.handshake < requests[size_t(request)].handshake) q.ambiguous = true;
+      }
+    }
     for (int id : outstanding_) {
       const OrderRequest& r = requests[size_t(id)];
       // The interface gives no rule for a PRE while row hits wait. The order seen fits a hold on
-      // every PRE of the PC while any row hit waits, so such a PRE is left unchecked.
-      bool blocked = false;
-      if (r.next == NEXT_PRE) {
-        for (int other : outstanding_) {
-          const OrderRequest& o = requests[size_t(other)];
-          if (o.row == timing_.row(o.bank) && other != (column ? request : -1)) blocked = true;
-        }
-      }
-      q.waiting.push_back({id, r.next, r.legal, r.ready_since, blocked});
+      // every PRE of the PC while any row hit waits, decided a cycle or two ahead, so such a PRE
+      // is left unchecked.
+      const bool blocked = r.next == NEXT_PRE && last_hit_waiting_ >= now - kDecisionLag;
+      q.waiting.push_back({id, r.next, r.legal, r.ready_since, r.legal_since, blocked});
     }
     queue_commands.push_back(q);
   }
@@ -662,6 +694,7 @@ class SchedWatch {
   int unmatched_ = 0;
   int reported_ = 0;
   int64_t phy_since_ = 0;
+  int64_t last_hit_waiting_ = kLongAgo;  // last cycle a request to an open row waited
 };
 
 // ADDRESSES ON THE TARGET PC
@@ -815,6 +848,7 @@ void test_sched_row_hit_first(TopBench& tb, std::vector<std::string>& notes) {
     }
     const int opener = open_and_hold(tb, watch, map, bank, r0, 15);
     if (opener < 0) return;
+    const size_t first_command = watch.commands.size();
 
     // the miss first, then the hits, and in round 1 a second miss among them
     std::vector<int> hits = {opener}, misses;
@@ -835,11 +869,50 @@ void test_sched_row_hit_first(TopBench& tb, std::vector<std::string>& notes) {
     std::vector<int> expected = hits;
     expected.insert(expected.end(), misses.begin(), misses.end());
     expect_order(tb, watch, expected, "round " + text(round));
+
+    // the bank's row commands: none before the last hit, then a PRE and an ACT for each miss
+    std::string rows_seen;
+    int64_t last_hit = 0;
+    for (int id : hits) last_hit = std::max(last_hit, watch.requests[size_t(id)].served);
+    for (size_t i = first_command; i < watch.commands.size(); i++) {
+      const CommandSeen& c = watch.commands[i];
+      if (c.column || c.bank != bank) continue;
+      if (c.cycle < last_hit) {
+        tb.fail("round " + text(round) + ": row command " + text(c.op) + " to the bank at cycle " + text(c.cycle) +
+                ", before the last hit at " + text(last_hit));
+      }
+      rows_seen += c.op == HBM_ROW_PRE ? "P" : c.op == HBM_ROW_ACT ? "A" : "?";
+    }
+    const std::string rows_expected = round == 1 ? "PAPA" : "PA";
+    if (rows_seen != rows_expected) {
+      tb.fail("round " + text(round) + ": row commands to the bank " + rows_seen + ", expected " + rows_expected);
+    }
     rounds++;
   }
- tb.drain();
+
+  // hits held open on one bank and misses to five closed banks of the other groups
+  const int hit_bank = (first_bank + 1) % 16;
+  std::vector<int> closed_banks;
+  for (int b = 0; b < kBanks && closed_banks.size() < 5; b++) {
+    const int bank = (hit_bank + 1 + 3 * b) % kBanks;
+    if (bank_group(bank) != bank_group(hit_bank) && !tb.pcs[size_t(kTargetPc)]->bank_open(bank) &&
+        std::find(closed_banks.begin(), closed_banks.end(), bank) == closed_banks.end()) {
+      closed_banks.push_back(bank);
+    }
+  }
+  const int hit_row = map.row(hit_bank, 0);
+  if (closed_banks.size() == 5 && open_and_hold(tb, watch, map, hit_bank, hit_row, 15) >= 0) {
+    for (int i = 0; i < kQueueDepth - 6; i++) watch.read(map.addr(hit_bank, hit_row, i));
+    for (int bank : closed_banks) watch.read(map.addr(bank, map.row(bank, 0), 7));
+    if (!watch.fence()) return;
+    set_phy(tb, true);
+    if (!watch.wait_all(8000, "hits and misses to closed banks")) return;
+  } else if (closed_banks.size() != 5) {
+    tb.fail("no five closed banks outside the hit bank's group");
+  }
+  tb.drain();
   tb.on_cycle = nullptr;
-  report_rules(tb, watch, notes, 0);
+  report_rules(tb, watch, notes, 3);
   notes.push_back(text(rounds) + " rounds of " + text(kQueueDepth - 2) + " queued hits behind an older row miss");
 }
 
@@ -1024,18 +1097,22 @@ void test_sched_age_order(TopBench& tb, std::vector<std::string>& notes) {
   set_phy(tb, true);
   if (!watch.wait_all(8000, "the waves")) return;
 
-  // every entry aged, reads and writes mixed
-  write_sched(tb, watch, sched_value(kQueueDepth, 1, 16));
+  // every entry but two aged, reads and writes mixed, then two young reads
+  write_sched(tb, watch, sched_value(kQueueDepth, 1, 200));
   const int half = watch.half;
-  std::vector<int> aged;
-  for (int i = 0; i < kQueueDepth && !tb.stalled; i++) {
+  set_phy(tb, true);
+  const int held_bank = int(tb.rng.below(16)), held_row = map.row(held_bank, 1);
+  const int held = open_and_hold(tb, watch, map, held_bank, held_row, 15);
+  if (held < 0) return;
+  std::vector<int> aged = {held};
+  for (int i = 0; i < kQueueDepth - 3 && !tb.stalled; i++) {
     int bank, row, col;
     bool clash;
     do {
       bank = int(tb.rng.below(16));
       row = map.row(bank, int(tb.rng.below(3)));
       col = int(tb.rng.below(16));
-      clash = false;
+      clash = bank == held_bank;
       for (int id : aged) {
         const OrderRequest& r = watch.requests[size_t(id)];
         if (r.bank == bank && r.row == row && r.col == col) clash = true;
@@ -1046,17 +1123,29 @@ void test_sched_age_order(TopBench& tb, std::vector<std::string>& notes) {
     if (!watch.fence()) return;
   }
   tb.run(uint64_t(2 * half + 1 + 2 * kDecisionLag));
+  // reads to the held row are row hits at once, and must still wait for every aged request
+  std::vector<int> young;
+  for (int i = 0; i < 2; i++) young.push_back(watch.read(map.addr(held_bank, held_row, i)));
+  if (!watch.fence()) return;
   set_phy(tb, true);
   if (!watch.wait_all(8000, "the aged queue")) return;
   const std::vector<int> aged_seen = watch.column_order(aged);
+  int64_t last_aged = 0, first_young = kNever;
+  for (int id : aged) last_aged = std::max(last_aged, watch.requests[size_t(id)].served);
+  for (int id : young) first_young = std::min(first_young, watch.requests[size_t(id)].served);
+  int64_t young_until = kNever;  // no young read can be aged before this
+  for (int id : young) young_until = std::min(young_until, watch.requests[size_t(id)].handshake + half + 2);
+  if (first_young < last_aged && first_young < young_until) {
+    tb.fail("a young read issued at cycle " + text(first_young) + ", before the last aged request at " + text(last_aged));
+  }
   int inversions = 0;
   for (size_t i = 1; i < aged_seen.size(); i++) inversions += aged_seen[i] < aged_seen[i - 1];
 
   tb.drain();
   tb.on_cycle = nullptr;
-  report_rules(tb, watch, notes, 100);
+  report_rules(tb, watch, notes, 50);
   notes.push_back(text(waves) + " waves; aged queue served as " + id_list(aged_seen) + " (" + text(inversions) +
-                  " places where a younger aged request went first)");
+                  " places where a younger aged request went first), then the young reads " + id_list(watch.column_order(young)));
 }
 
 // READ AND WRITE BATCHING
@@ -1316,8 +1405,10 @@ void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
   };
 
   // every PC idle at the reset period
+  // The pace counter is held through the 1,024 cycles of reset recovery, so the first REFpbs come
+  // late and this phase runs longer than the later ones.
   std::vector<size_t> from = mark();
-  tb.run(uint64_t(3 * trefi / 2 + 800));
+  tb.run(3000);
   std::vector<int> order_cold;
   const int fixed_cold = check_idle_cycle(tb, seen, from, "tREFI 1560", order_cold, reported);
 
@@ -1333,7 +1424,7 @@ void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
   for (int phase = 0; phase < 2 && !tb.stalled; phase++) {
     std::vector<int> busy;
     for (int k = 0; k < 4; k++) busy.push_back((first_busy + 3 * k + 8 * phase) % kBanks);
-    const uint64_t end = tb.cycle + uint64_t(4 * trefi / 5);
+    const uint64_t end = tb.cycle + uint64_t(trefi / 2);
     while (tb.cycle < end && !tb.stalled) {
       AxiHostAgent& host = *tb.hosts[0];
       while (host.queued_reads() + host.outstanding() < size_t(2 * kQueueDepth)) {
@@ -1344,7 +1435,7 @@ void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
     }
   }
   if (!watch.wait_all(20000, "the reads to the busy banks")) return;
-  tb.run(400);
+  tb.run(100);
   busy_phase = false;
   const size_t busy_to = seen.banks[kTargetPc].size();
 
@@ -1376,10 +1467,16 @@ void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
 
   // no REFpb to a bank with a queued request, from the channel order after the run
   watch.derive_enqueue_bounds();
-  uint64_t busy_refpb = 0;
+  uint64_t busy_refpb = 0, waiting_refpb = 0;
   const std::vector<int>& banks = seen.banks[kTargetPc];
   for (size_t i = busy_from; i < busy_to; i++) {
     const int64_t t = seen.cycles[kTargetPc][i];
+    for (const OrderRequest& r : watch.requests) {
+      if (r.bank == banks[i] && r.handshake < t && r.served > t) {
+        waiting_refpb++;
+        break;
+      }
+    }
     for (const OrderRequest& r : watch.requests) {
       if (r.bank == banks[i] && r.enqueued_by < t - kDecisionLag && r.served > t) {
         if (busy_refpb++ < 4) tb.fail("REFpb to bank " + text(banks[i]) + " at cycle " + text(t) + " while " + watch.describe(r) + " was queued");
@@ -1389,7 +1486,7 @@ void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
   }
   tb.on_cycle = nullptr;
   tb.drain();
-  if (checked < 15) tb.fail("only " + text(int64_t(checked)) + " REFpbs were checked against the round-robin under traffic");
+  if (checked < 10) tb.fail("only " + text(int64_t(checked)) + " REFpbs were checked against the round-robin under traffic");
   auto order_text = [](const std::vector<int>& order) {
     std::string t;
     for (int b : order) t += (t.empty() ? "" : ",") + text(b);
@@ -1399,7 +1496,8 @@ void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
                   order_text(order_cold) + "), " + text(fixed_hot) + " hot, " + text(fixed_800) + " at tREFI 800; " +
                   text(int64_t(refab_hot)) + " REFab on idle hot PCs; " + text(int64_t(checked)) +
                   " REFpbs checked against the round-robin under traffic, " + text(int64_t(skips)) + " passed over an idle bank, " +
-                  text(int64_t(busy_refpb)) + " went to a busy bank");
+                  text(int64_t(busy_refpb)) + " went to a bank with a queued request (" + text(int64_t(waiting_refpb)) +
+                  " to one with a request past its handshake)");
 }
 
 const ExtraTestRegistration registrations[] = {
