@@ -195,7 +195,6 @@ struct OrderRequest {
   int port = 0;
   bool write = false;
   int seq = 0;  // position in its channel
-  uint64_t addr = 0;
   int bank = 0, row = 0, col = 0;
   int64_t handshake = kNever;
   int64_t fenced = kNever;       // in its PC queue by then, from a fence
@@ -589,7 +588,6 @@ class SchedWatch {
     r.port = port;
     r.write = write;
     r.seq = channel_count_[port][write]++;
-    r.addr = addr;
     const SpecLocation loc = spec_locate(tb_.tlm.regs.cfg, tb_.tlm.regs.cfg.device_line(port, addr));
     if (!loc.valid || loc.global_pc() != pc_) tb_.fail("test address " + text(int64_t(addr)) + " is not on the target PC");
     r.bank = loc.bank;
@@ -1494,7 +1492,8 @@ void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
   };
   notes.push_back("PCs with one fixed idle cycle: " + text(fixed_cold) + " of " + text(kNumPcs) + " at tREFI 1560 (target " +
                   order_text(order_cold) + "), " + text(fixed_hot) + " hot, " + text(fixed_800) + " at tREFI 800; " +
-                  text(int64_t(refab_hot)) + " REFab on idle hot PCs; " + text(int64_t(checked)) +
+                  text(int64_t(refab_hot)) + " REFab on idle hot PCs; " + text(int64_t(watch.refresh_pre)) +
+                  " PREs for refresh on the target PC; " + text(int64_t(checked)) +
                   " REFpbs checked against the round-robin under traffic, " + text(int64_t(skips)) + " passed over an idle bank, " +
                   text(int64_t(busy_refpb)) + " went to a bank with a queued request (" + text(int64_t(waiting_refpb)) +
                   " to one with a request past its handshake)");
