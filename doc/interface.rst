@@ -731,6 +731,11 @@ passes the age cap, no read is eligible, or the lane's write pool holds 12 or mo
 It enters write mode only when some write can issue, and returns to reads at the low watermark,
 when a read passes the age cap, or after 15 cycles in which no write could issue.
 
+A queued request is a row hit once an ACT of its row came while it was queued, or once it was
+queued behind a row hit of its bank and row. Row hits go before misses. The scheduler keeps no open
+row per bank, so a request that arrives after every queued request to the open row of its bank has
+left is a miss and is served with a PRE and an ACT of that same row.
+
 An entry passes the age cap (is aged) between H + 2 and 2H + 1 cycles after the cycle in which it
 was enqueued, with H = max(age cap / 2, 1) rounded down. While any entry of a queue is aged, the
 queue issues only aged entries, row hits or not, oldest first and in either direction. The switch
