@@ -236,7 +236,9 @@ what stage 4 sees need care:
 - At the swap the current table changes. The engine stays active, with every bucket marked done, for
   two more cycles, so a request that read the tables before the swap still picks the new entry.
 - At a start only the migration state changes. STAGING and MIG_REGION are locked from the accepted
-  MIG_CTRL write, and the walk opens with no hold and only the unmoved buckets done, whose two entries
+  MIG_CTRL write, and the region's enable from that write or from the cycle of the rebalancer's
+  start. The rebalancer checks the enable and automatic mode again in that cycle, because a write
+  taken at the edge before it came after its own check. The walk opens with no hold and only the unmoved buckets done, whose two entries
   are equal. A request that read its entries before the start therefore picks the same entry whichever
   state it sees.
 

@@ -137,3 +137,8 @@ against the RTL of that time. The last column names what covers it now.
      - low
      - The interface text was wrong and now gives the rule the ingress follows (AR queue of three bursts, entries taken at the head of the queue, freed as the last beat enters the R output queue). The 128-line requirement holds. The test's expected counts come from a small model of that rule.
      - read_tracker_limit (both builds, four burst shapes)
+   * - 22
+     - In automatic mode the rebalancer starts a migration of MIG_REGION, and a REGION_CFG write disabling that region has its access phase in the cycle of the start or in the cycle before it, or in the cycle after it while the engine is not yet busy. The register block counted only software starts as a running migration, so the disable was taken and TABLE writes to the region were then accepted. The engine ran anyway, and its swap overwrote the table that software had written.
+     - high
+     - The rebalancer's start reaches the register block, counts as a running migration in its own cycle and holds the refusal until the engine is busy, as a software start does. MIG_STATUS busy reads 1 from the same cycle. The rebalancer checks automatic mode and the region's enable again in the cycle of the start and drops the start if either is clear, which covers a write taken at the edge before it.
+     - register cases auto_start_region and sw_start_region (both builds, a disable in every cycle from the start to the engine's busy, with busy one to three cycles after the start), rebal_large_visit_cut, assertions a_auto_start_enabled and a_mig_region_kept

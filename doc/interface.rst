@@ -380,8 +380,10 @@ Refused writes
 * REGION_BASE, REGION_STACK_BASE and REGION_SHARE of an enabled region are refused. A REGION_CFG write
   with enable clear to an enabled region disables it and leaves its size as it was, whatever the
   write's size field holds, and one with enable set is refused. REGION_CFG of MIG_REGION is refused
-  while a migration runs. A write that enables a region is refused if the size is below 10 or above
-  the device line address width, or if REGION_BASE is not aligned to the size.
+  while a migration runs. In automatic mode a migration runs from the cycle of the rebalancer's
+  start, so a REGION_CFG write to MIG_REGION whose access phase is in that cycle is refused. A write
+  that enables a region is refused if the size is below 10 or above the device line address width,
+  or if REGION_BASE is not aligned to the size.
 * TABLE writes are refused while the region is enabled, if the stack does not exist, or if the slot
   is not below the region's slot budget on that stack.
 * STAGING writes are refused while a migration runs, in automatic mode, if the stack does not exist,
@@ -496,9 +498,12 @@ its budget on that stack must be above 64 for any bucket to move. In the small b
 stack, every migration moves buckets between slots of that stack in this way.
 
 MIG_STATUS busy reads 1 from the cycle after an accepted MIG_CTRL write, and STAGING, MIG_REGION and
-MIG_CTRL writes are refused from then on. The start check reads the 64 entries one per cycle, so a
-refused start keeps busy set for about 70 cycles. The result code in MIG_STATUS[2:1] and INT_STATUS
-bit 2 are valid once busy has cleared, so software polls busy.
+MIG_CTRL writes are refused from then on. In automatic mode the migration runs, and MIG_STATUS busy
+reads 1, from the cycle of the rebalancer's start, which is the cycle after its 64th staging write.
+A REGION_CFG write to MIG_REGION whose access phase is in that cycle is refused, like every later
+one until the migration ends. The start check reads the 64 entries one per cycle, so a refused start
+keeps busy set for about 70 cycles. The result code in MIG_STATUS[2:1] and INT_STATUS bit 2 are
+valid once busy has cleared, so software polls busy.
 
 The engine copies the moving buckets one at a time, lowest index first, and each bucket line by line
 from offset 0 upwards, at a rate set by MIG_RATE. It holds host requests to the lines being copied.

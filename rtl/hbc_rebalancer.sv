@@ -393,8 +393,11 @@ module hbc_rebalancer
     end
   end
 
+  // The start is checked once more in its own cycle. A CTRL or REGION_CFG write taken at the edge
+  // that set auto_start_q came after the check in ST_START, and the register block refuses REGION_CFG
+  // of the region only from this cycle on.
   assign table_wr   = table_wr_q;
-  assign auto_start = auto_start_q;
+  assign auto_start = auto_start_q && !visit_abort;
   assign evt_noslot = evt_noslot_q;
 
 endmodule

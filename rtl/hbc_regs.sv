@@ -29,6 +29,7 @@ module hbc_regs
     output logic              [     REGION_W-1:0]                    cfg_mig_region,
     output logic                                                     sw_mig_start,
     input  hbc_table_wr_t                                            rebal_table_wr,
+    input  logic                                                     auto_start,
     input  logic                                                     mig_busy,
     input  logic                                                     mig_swap,
     input  logic              [              1:0]                    mig_err_code,
@@ -319,9 +320,11 @@ module hbc_regs
   end
 
   assign any_phy_ready = |phy_ready;
-  // The engine raises busy two cycles after an accepted start. Until then the start counts as
-  // busy, so a STAGING or region write in that gap is refused and MIG_STATUS never reads idle.
-  assign mig_busy_seen = mig_busy || start_pending_q;
+  // The engine raises busy two cycles after an accepted software start and one cycle after the
+  // rebalancer's start. Until then the start counts as busy, so a STAGING or region write in that gap
+  // is refused and MIG_STATUS never reads idle. The rebalancer's start also counts in its own cycle,
+  // because a REGION_CFG write taken at that edge would disable the region under the engine.
+  assign mig_busy_seen = mig_busy || start_pending_q || auto_start;
   assign config_locked = mig_busy_seen || auto_enable_q;
   assign wr_region_enabled = region_q[decode_q.region].enable;
   assign wr_region_migrating = mig_busy_seen && (decode_q.region == mig_region_q);
@@ -452,7 +455,7 @@ module hbc_regs
       start_pending_q <= 1'b0;
     end else begin
       sw_mig_start_q <= write_accept && (decode_q.sel == REG_MIG_CTRL) && apb_pwdata[0];
-      if (write_accept && (decode_q.sel == REG_MIG_CTRL) && apb_pwdata[0]) begin
+      if ((write_accept && (decode_q.sel == REG_MIG_CTRL) && apb_pwdata[0]) || auto_start) begin
         start_pending_q <= 1'b1;
       end else if (mig_busy) begin
         start_pending_q <= 1'b0;

@@ -228,6 +228,7 @@ module hbc_top
     .cfg_mig_region  (cfg_mig_region),
     .sw_mig_start    (regs_mig_sw_start),
     .rebal_table_wr  (rebal_regs_table_wr),
+    .auto_start      (rebal_mig_auto_start),
     .mig_busy        (mig_busy),
     .mig_swap        (mig_swap),
     .mig_err_code    (mig_err_code),

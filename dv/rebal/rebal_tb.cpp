@@ -156,7 +156,6 @@ class Bench {
   int open_cases = 0;
   std::map<std::string, int> open_seen;  // what the design did where the documents leave it open
   int writes_seen = 0;
-  int race_starts = 0;  // migrations started on a region in the cycle it was disabled
   std::vector<int64_t> report_cycles;
   std::map<int, int> moves_by_region;
 
@@ -568,6 +567,10 @@ class Bench {
     if (any && !prev_auto_) fail("rebalancer output with automatic mode off in the cycle before");
     if (any && prev_busy_) fail("rebalancer output while a migration runs");
     if (any && !prev_rst_n_) fail("rebalancer output in the first cycle out of reset");
+    if (start && !driven_auto_) fail("migration started with automatic mode off in its own cycle");
+    if (start && visit_.open && visit_.wrote && !state.region[visit_.region].enable) {
+      fail("migration of region " + std::to_string(visit_.region) + " started in a cycle with the region disabled");
+    }
 
     // close a visit whose last event is behind it
     if (visit_.open && !write && !start && !report) {
@@ -901,13 +904,6 @@ walk::RegionSetup region_setup(int budget0, int budget1, int home0, int home1) {
 void load_region(Bench& tb, int r, const walk::RegionSetup& setup, const Table& table) {
   tb.enable_region(r, false);
   tb.run(3);
-
-  // A start issued in the cycle of the disable still runs, because the engine is not yet busy when
-  // the write is taken, so the new table waits for its end.
-  if (tb.engine_busy && tb.swap_region == r) {
-    tb.race_starts++;
-    tb.run_until([&tb] { return !tb.engine_busy; }, 100000, "the engine to finish");
-  }
   walk::RegionSetup disabled = setup;
   disabled.enable = false;
   tb.set_region(r, disabled);
@@ -1225,8 +1221,7 @@ void test_visit_cut(Bench& tb) {
     tb.walk_to_rest(r, tb.interval + tb.busy_max + 2 * kVisitSlack);
   }
   tb.notes.push_back(std::to_string(cuts) + " visits cut, " + std::to_string(tb.visits_moved) + " visits moved, " +
-                     std::to_string(tb.visits_dropped) + " dropped, " + std::to_string(tb.race_starts) +
-                     " starts in the cycle of a region disable");
+                     std::to_string(tb.visits_dropped) + " dropped");
 }
 
 // RANDOM

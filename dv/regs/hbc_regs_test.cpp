@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -77,6 +78,7 @@ static void clear_inputs() {
   g_top->rebal_index = 0;
   g_top->rebal_stack = 0;
   g_top->rebal_slot = 0;
+  g_top->auto_start = 0;
   g_top->mig_busy = 0;
   g_top->mig_swap = 0;
   g_top->mig_err_code = 0;
@@ -925,6 +927,124 @@ static void test_mig_ctrl() {
   g_top->mig_busy = 0;
 }
 
+// START AGAINST REGION WRITES
+// One APB access has its access phase in a chosen cycle around a migration start in cycle 0. The
+// rebalancer's start follows its 64 staging writes, and a software start is a MIG_CTRL write whose
+// access phase is cycle 0. The engine model raises busy in cycle busy_from. Returns PSLVERR of the
+// access and, for a read, its data.
+struct Probe {
+  bool write;
+  uint32_t addr;
+  uint32_t data;
+  int access;
+};
+
+static bool run_start(bool automatic, unsigned region, const Probe &probe, int busy_from, uint32_t *read_data) {
+  const int first = automatic ? -int(kEntries) : -1;
+  const int last = std::max(busy_from, probe.access) + 2;
+  bool slverr = false;
+  for (int c = first; c <= last; c++) {
+    const bool staging = automatic && c < 0;
+    g_top->rebal_valid = staging;
+    g_top->rebal_to_staging = staging;
+    g_top->rebal_region = region;
+    g_top->rebal_index = staging ? unsigned(c + int(kEntries)) : 0;
+    g_top->rebal_stack = 0;
+    g_top->rebal_slot = staging ? unsigned(c + int(kEntries)) : 0;
+    g_top->auto_start = automatic && c == 0;
+    g_top->mig_busy = c >= busy_from;
+
+    const bool start_write = !automatic && (c == -1 || c == 0);
+    const bool probe_phase = c == probe.access - 1 || c == probe.access;
+    g_top->apb_psel = start_write || probe_phase;
+    g_top->apb_penable = (!automatic && c == 0) || c == probe.access;
+    g_top->apb_pwrite = start_write || (probe_phase && probe.write);
+    g_top->apb_paddr = start_write ? HBC_MIG_CTRL : probe_phase ? probe.addr : 0;
+    g_top->apb_pwdata = start_write ? 1 : probe_phase ? probe.data : 0;
+    g_top->eval();
+    if (start_write && c == 0) check(!g_top->apb_pslverr, "MIG_CTRL start refused");
+    if (c == probe.access) {
+      check(g_top->apb_pready == 1, "PREADY low on access to 0x%04x", probe.addr);
+      slverr = g_top->apb_pslverr;
+      if (read_data) *read_data = g_top->apb_prdata;
+    }
+    tick();
+  }
+  g_top->rebal_valid = 0;
+  g_top->rebal_to_staging = 0;
+  g_top->auto_start = 0;
+  g_top->apb_psel = 0;
+  g_top->apb_penable = 0;
+  g_top->apb_pwrite = 0;
+  return slverr;
+}
+
+// Ends the migration of the last run_start, checks that MIG_STATUS reads idle again, and puts both
+// regions back to enabled.
+static void end_start(unsigned region, unsigned other) {
+  g_top->mig_busy = 0;
+  idle(2);
+  check((read_ok(HBC_MIG_STATUS) & 1) == 0, "MIG_STATUS idle once the engine is idle");
+  for (unsigned r : {region, other}) {
+    if ((read_ok(HBC_REGION_CFG(r)) & 1) == 0) write_ok(HBC_REGION_CFG(r), 1 | (10 << 8));
+  }
+}
+
+// A migration runs from the cycle of its start, so REGION_CFG of MIG_REGION is refused in that cycle
+// and every cycle after it, whether the engine's busy comes one, two or three cycles later. The region
+// stays enabled and its TABLE stays locked. REGION_CFG of another region is taken, and MIG_STATUS
+// reads busy from the start on.
+static void test_start_region(bool automatic) {
+  const unsigned region = 5, other = 6;
+  const char *how = automatic ? "automatic" : "software";
+  write_ok(HBC_CTRL, 0x1);
+  for (unsigned r : {region, other}) {
+    write_ok(HBC_REGION_CFG(r), 10 << 8);
+    write_ok(HBC_REGION_BASE(r), r << 10);
+    for (unsigned s = 0; s < kStacks; s++) write_ok(HBC_REGION_SHARE(r, s), 64);
+    write_ok(HBC_REGION_CFG(r), 1 | (10 << 8));
+  }
+  write_ok(HBC_MIG_REGION, automatic ? other : region);
+  if (automatic) write_ok(HBC_CTRL, 0x3);
+
+  // The MIG_CTRL write of a software start has its access phase in cycle 0, so the next setup phase
+  // is cycle 1 at the earliest.
+  const int first_access = automatic ? 0 : 2;
+  const int first_setup = automatic ? 0 : 1;
+  for (int delay = 1; delay <= 3; delay++) {
+    const int busy_from = automatic ? delay : delay + 1;
+    for (int access = first_access; access <= busy_from; access++) {
+      bool slverr = run_start(automatic, region, {true, HBC_REGION_CFG(region), 10 << 8, access}, busy_from, nullptr);
+      check(slverr, "%s start, busy in cycle %d: REGION_CFG disable of MIG_REGION in cycle %d not refused", how,
+            busy_from, access);
+      check(read_ok(HBC_MIG_REGION) == region, "%s start: MIG_REGION is %u", how, region);
+      check(read_ok(HBC_REGION_CFG(region)) == (1 | (10 << 8)),
+            "%s start, busy in cycle %d: MIG_REGION disabled by a write in cycle %d", how, busy_from, access);
+      check(apb_write(HBC_TABLE(region, 0), 0), "%s start: TABLE of MIG_REGION taken during the migration", how);
+      end_start(region, other);
+
+      slverr = run_start(automatic, region, {true, HBC_REGION_CFG(other), 10 << 8, access}, busy_from, nullptr);
+      check(!slverr, "%s start, busy in cycle %d: REGION_CFG disable of another region in cycle %d refused", how,
+            busy_from, access);
+      check(read_ok(HBC_REGION_CFG(other)) == (10u << 8),
+            "%s start, busy in cycle %d: other region not disabled by a write in cycle %d", how, busy_from, access);
+      check(read_ok(HBC_REGION_CFG(region)) == (1 | (10 << 8)), "%s start: MIG_REGION left enabled", how);
+      end_start(region, other);
+    }
+    for (int setup = first_setup; setup <= busy_from; setup++) {
+      uint32_t status = 0;
+      run_start(automatic, region, {false, HBC_MIG_STATUS, 0, setup + 1}, busy_from, &status);
+      check((status & 1) == 1, "%s start, busy in cycle %d: MIG_STATUS read with setup in cycle %d reads idle", how,
+            busy_from, setup);
+      end_start(region, other);
+    }
+  }
+
+  write_ok(HBC_CTRL, 0x1);
+  for (unsigned r : {region, other}) write_ok(HBC_REGION_CFG(r), 10 << 8);
+  write_ok(HBC_MIG_REGION, 0);
+}
+
 // REBALANCER WRITES AND SWAP
 static void test_rebal_and_swap() {
   for (unsigned s = 0; s < kStacks; s++) write_ok(HBC_REGION_SHARE(4, s), 64);
@@ -1269,6 +1389,8 @@ int main(int argc, char **argv) {
   run_test("region_stacks", test_region_stacks);
   run_test("table_rules", test_table_rules);
   run_test("mig_ctrl", test_mig_ctrl);
+  run_test("sw_start_region", [] { test_start_region(false); });
+  run_test("auto_start_region", [] { test_start_region(true); });
   run_test("rebal_and_swap", test_rebal_and_swap);
   run_test("errors", test_errors);
   run_test("interrupts", test_interrupts);

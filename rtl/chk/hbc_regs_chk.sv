@@ -28,7 +28,9 @@ module hbc_regs_chk
     input logic              [     REGION_W-1:0]                    cfg_mig_region,
     input logic                                                     sw_mig_start,
     input hbc_table_wr_t                                            rebal_table_wr,
+    input logic                                                     auto_start,
     input logic                                                     mig_busy,
+    input logic                                                     mig_busy_seen,
     input logic                                                     mig_swap,
     input logic              [              3:0]                    int_status_q,
     input logic              [              3:0]                    int_enable_q,
@@ -136,6 +138,31 @@ module hbc_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) sw_mig_start |-> $past(
       !mig_busy && !cfg_rebal.auto_enable
   ));
+
+  a_auto_start_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    auto_start |-> cfg_rebal.auto_enable && cfg_region[cfg_mig_region].enable);
+
+  // The region of a migration keeps its enable from the cycle of the start on.
+  logic                busy_seen_q;
+  logic [REGION_W-1:0] busy_region_q;
+  logic                busy_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_seen_q   <= 1'b0;
+      busy_region_q <= '0;
+      busy_enable_q <= 1'b0;
+    end else begin
+      busy_seen_q   <= mig_busy_seen;
+      busy_region_q <= cfg_mig_region;
+      busy_enable_q <= cfg_region[cfg_mig_region].enable;
+    end
+  end
+
+  a_mig_region_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    busy_seen_q |-> (cfg_region[busy_region_q].enable == busy_enable_q));
 
   a_staging_locked :
   assert property (@(posedge clk) disable iff (!rst_n)
