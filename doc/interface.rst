@@ -259,7 +259,7 @@ device granules that the build lacks are unmapped.
    * - 0x208
      - REBAL_INTERVAL
      - RW
-     - [23:0] cycles between region visits (4096)
+     - [23:0] idle cycles before each region visit (4096)
    * - 0x20C
      - MIG_RATE
      - RW
@@ -512,12 +512,51 @@ staging table keeps the same contents, MIG_STATUS busy clears and INT_STATUS bit
 invisible to hosts. No write is lost or duplicated, and a read returns what it would have returned
 without the migration. CNT_MIG_LINES counts lines copied.
 
-In automatic mode, while one stack is hot and another is not, the rebalancer visits the enabled
-regions in turn, once every REBAL_INTERVAL cycles. For each it moves up to REBAL_CTRL.step entries
-from the hot stack to the coolest stack, lowest-indexed entries first, each to the lowest slot of the
-target's budget that the region does not use, and never takes the hot stack below the floor share.
-When no stack is hot it moves entries back toward each region's home shares in the same way. A region
-whose target has no free slot is left as it is and reported in INT_STATUS bit 3.
+In automatic mode the rebalancer visits the enabled regions in turn. While one stack is hot and
+another is not, it moves up to REBAL_CTRL.step entries of the region from the hot stack to the
+coolest stack, lowest-indexed entries first, each to the lowest slot of the target's budget that the
+region does not use, and never takes the hot stack below the floor share. When no stack is hot it
+moves entries back toward each region's home shares in the same way. A region whose target has no
+free slot is left as it is and reported in INT_STATUS bit 3.
+
+Rebalancer visits
+~~~~~~~~~~~~~~~~~
+
+The rebalancer counts the cycles in which it is idle, automatic mode is on and no migration runs.
+The count holds while a migration runs, and it returns to 0 when automatic mode is cleared and when
+a visit begins. A visit begins at the edge at which the count, that cycle included, reaches
+REBAL_INTERVAL (edge n below). The count is compared with the REBAL_INTERVAL of the same cycle, so
+REBAL_INTERVAL 0 acts as 1, and a lower value written during the count begins a visit at the next
+counted cycle. If no region is enabled at edge n, no visit begins and the count starts again.
+
+Regions are taken in index order, wrapping. The first visit after reset goes to the lowest enabled
+region, and every later one to the next enabled region after the one visited last, which is the same
+region when it is the only one enabled. Clearing automatic mode does not restart the order.
+
+A visit uses the hot flags and codes sampled at edge n. It reads the region's 64 current entries one
+per cycle from edge n + 1, chooses its move at edge n + 65 with REBAL_CTRL as sampled there, and
+counts the target's free slots at edge n + 66. The move is chosen as follows:
+
+* With no stack hot, the lowest stack above its home share gives entries to the lowest stack below
+  its home share, up to the step, its excess and the other's shortfall. The floor share applies only
+  while a stack is hot.
+* With every stack hot, or with one stack (the small build), nothing is moved or reported, so the
+  small build migrates only on software starts.
+* Where the target has fewer free slots than entries to move, as many entries as fit are moved and
+  nothing is reported.
+
+A visit with nothing to move ends at edge n + 65 without a write or report. Otherwise a target with
+no free slot sets INT_STATUS bit 3 at edge n + 67 and ends the visit. A visit that moves writes STAGING entries 0
+to 63 in index order, one per cycle from edge n + 68, with a pause of one cycle for every slot in use
+that the walk passes over on the target. Each write sets MIG_REGION to the region. An unmoved entry
+is written as it stands in the current table. The start follows in the cycle after the 64th write,
+and after a start the count begins again when the migration has ended.
+
+A visit is dropped without a start if automatic mode is clear, a migration runs or its region is
+disabled in any cycle from edge n + 1 to the cycle of the start. A CTRL write that clears automatic
+mode, or a REGION_CFG write that disables the region, with its access phase in the cycle of the 64th
+staging write therefore drops the start. A CTRL write that clears automatic mode in the cycle of the
+start leaves the migration running. The staging entries already written stay as written.
 
 Temperature
 ~~~~~~~~~~~

@@ -202,8 +202,9 @@ The automatic table walk is tested on its own in ``dv/rebal``. A model of the wa
 the Migration section and the register tables of the interface specification, gives for each visit
 the source and target stack, the entries that move, their slots and whether the visit must report
 a full target. The bench checks every visit against it, together with the 64 staging writes before
-the start, nothing while a migration runs or with automatic mode off, one turn per enabled region,
-and the table at which each walk comes to rest. The bench README lists the stimulus of each test.
+the start, nothing while a migration runs or with automatic mode off, no start in a cycle with its
+region disabled, one turn per enabled region, and the table at which each walk comes to rest. The
+bench README lists the stimulus of each test.
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +230,7 @@ and the table at which each walk comes to rest. The bench README lists the stimu
      - migrations longer than the interval, software migrations that swap a table under automatic mode
    * - visit_cut
      - large
-     - automatic mode off, reset and region reload at six points of a visit, no start after a cut
+     - automatic mode off, reset and region reload at six points of a visit, no start after a cut or in the cycle of one
    * - random
      - large, small
      - every visit against the model under random changes of every input
@@ -237,7 +238,8 @@ and the table at which each walk comes to rest. The bench README lists the stimu
      - small
      - no staging write with one stack
 
-The specification leaves some results open, and there the bench checks only the weaker rule:
+In the following cases the bench checks only a weaker rule than the one that the interface
+specification gives:
 
 * whether REBAL_INTERVAL counts from the start or the end of a visit and whether it runs during a
   migration, so only a gap shorter than the interval fails and the period is bounded loosely,

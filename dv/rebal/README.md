@@ -33,7 +33,8 @@ Every visit the bench sees is checked against it:
 - The moves and the report match the model for some state of the inputs between the point where
   the walk last had to decide (the end of the last visit, the end of a migration, automatic mode
   turned on or reset) and the end of the visit. A visit that moves nothing writes nothing.
-- Nothing comes out while a migration runs or with automatic mode off in the cycle before.
+- Nothing comes out while a migration runs or with automatic mode off in the cycle before, and no
+  start comes in a cycle with automatic mode off or with its region disabled.
 - Visits keep one turn per enabled region, a region that must act is not passed over, and a region
   that must act gets a visit within one more turn than there are enabled regions.
 - Where a walk comes to rest, the table reached and the number of visits taken are those of the
@@ -53,10 +54,11 @@ Every visit the bench sees is checked against it:
 | random | both | 240,000 cycles of random codes, region setups and tables, step and floor, automatic mode, interval, software migrations and resets | every visit against the model, at least 20 moving visits and 3 reports in the large build |
 | one_stack | small | every region enabled or not, home shares from 0 to 64, the stack hot and cold | no staging write and no start |
 
-## Cases the specification leaves open
+## Cases checked by a weaker rule
 
-The bench checks only the weaker rule in these cases. It prints what the design did in each as a
-`left open` line in the log, and these lines are not checked.
+The Rebalancer visits section of the interface specification gives the result in these cases, but
+the model and the bench check only the weaker rule below. The bench prints what the design did in
+each as a `left open` line in the log, and these lines are not checked.
 
 - Whether REBAL_INTERVAL runs from one visit's start to the next or from the end of a visit, and
   whether it runs while a migration is busy. A gap of k turns may lie anywhere from k intervals less
