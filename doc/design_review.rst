@@ -142,3 +142,8 @@ against the RTL of that time. The last column names what covers it now.
      - high
      - The rebalancer's start reaches the register block, counts as a running migration in its own cycle and holds the refusal until the engine is busy, as a software start does. MIG_STATUS busy reads 1 from the same cycle. The rebalancer checks automatic mode and the region's enable again in the cycle of the start and drops the start if either is clear, which covers a write taken at the edge before it.
      - register cases auto_start_region and sw_start_region (both builds, a disable in every cycle from the start to the engine's busy, with busy one to three cycles after the start), rebal_large_visit_cut, assertions a_auto_start_enabled and a_mig_region_kept
+   * - 23
+     - A software migration of MIG_REGION while that region is disabled. TABLE writes of a disabled region were taken during the migration, and the swap at its end replaced the table that software had just written.
+     - medium
+     - TABLE writes to MIG_REGION are refused while a migration runs, whether the region is enabled or not.
+     - register case table_of_migrating_region (both builds, a TABLE write in every cycle from the start to one past the engine's busy, and one to another disabled region that must be taken)

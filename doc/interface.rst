@@ -384,8 +384,9 @@ Refused writes
   start, so a REGION_CFG write to MIG_REGION whose access phase is in that cycle is refused. A write
   that enables a region is refused if the size is below 10 or above the device line address width,
   or if REGION_BASE is not aligned to the size.
-* TABLE writes are refused while the region is enabled, if the stack does not exist, or if the slot
-  is not below the region's slot budget on that stack.
+* TABLE writes are refused while the region is enabled, while it is MIG_REGION and a migration runs
+  (its table is replaced at the swap), if the stack does not exist, or if the slot is not below the
+  region's slot budget on that stack.
 * STAGING writes are refused while a migration runs, in automatic mode, if the stack does not exist,
   or if the slot is not below MIG_REGION's budget on that stack.
 * MIG_CTRL and MIG_REGION writes are refused while a migration runs or in automatic mode.

@@ -355,7 +355,7 @@ module hbc_regs
         end
       end
       REG_TABLE: begin
-        write_refused = wr_region_enabled || setup_table_bad_q;
+        write_refused = wr_region_enabled || wr_region_migrating || setup_table_bad_q;
       end
       REG_STAGING: begin
         write_refused = config_locked || setup_stage_bad_q;

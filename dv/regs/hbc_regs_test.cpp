@@ -1045,6 +1045,38 @@ static void test_start_region(bool automatic) {
   write_ok(HBC_MIG_REGION, 0);
 }
 
+// A software migration of a disabled MIG_REGION swaps its table at the end, so TABLE writes to it
+// are refused from the cycle after the start, while TABLE writes to another disabled region are
+// taken.
+static void test_table_of_disabled_mig_region() {
+  const unsigned region = 5, other = 6;
+  write_ok(HBC_CTRL, 0x1);
+  for (unsigned r : {region, other}) {
+    write_ok(HBC_REGION_CFG(r), 10 << 8);
+    write_ok(HBC_REGION_BASE(r), r << 10);
+    for (unsigned s = 0; s < kStacks; s++) write_ok(HBC_REGION_SHARE(r, s), 64);
+  }
+  write_ok(HBC_MIG_REGION, region);
+  for (int busy_from = 2; busy_from <= 4; busy_from++) {
+    for (int access = 2; access <= busy_from + 1; access++) {
+      bool slverr = run_start(false, region, {true, HBC_TABLE(region, 3), 1, access}, busy_from, nullptr);
+      check(slverr, "TABLE of a disabled MIG_REGION taken in cycle %d, busy from %d", access, busy_from);
+      check(read_ok(HBC_TABLE(region, 3)) != 1, "TABLE[%u][3] written during the migration", region);
+      g_top->mig_busy = 0;
+      idle(2);
+
+      const uint32_t value = uint32_t(access + busy_from) % kSlots;
+      slverr = run_start(false, region, {true, HBC_TABLE(other, 3), value, access}, busy_from, nullptr);
+      check(!slverr, "TABLE of another disabled region refused in cycle %d, busy from %d", access, busy_from);
+      check(read_ok(HBC_TABLE(other, 3)) == value, "TABLE[%u][3] not written", other);
+      g_top->mig_busy = 0;
+      idle(2);
+    }
+  }
+  check((read_ok(HBC_MIG_STATUS) & 1) == 0, "MIG_STATUS idle once the engine is idle");
+  write_ok(HBC_MIG_REGION, 0);
+}
+
 // REBALANCER WRITES AND SWAP
 static void test_rebal_and_swap() {
   for (unsigned s = 0; s < kStacks; s++) write_ok(HBC_REGION_SHARE(4, s), 64);
@@ -1390,6 +1422,7 @@ int main(int argc, char **argv) {
   run_test("table_rules", test_table_rules);
   run_test("mig_ctrl", test_mig_ctrl);
   run_test("sw_start_region", [] { test_start_region(false); });
+  run_test("table_of_migrating_region", test_table_of_disabled_mig_region);
   run_test("auto_start_region", [] { test_start_region(true); });
   run_test("rebal_and_swap", test_rebal_and_swap);
   run_test("errors", test_errors);
