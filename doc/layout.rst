@@ -36,6 +36,16 @@ A layout writes to ``build/pnr/{logs,reports,results}/asap7/<unit>/<variant>``. 
 (default 4) sets the threads of every step. ``CORE_UTILIZATION`` (default 40) and
 ``PLACE_DENSITY`` (default 0.60) can be given per run.
 
+The clock-gate wrapper takes its cell view (``HBC_ICG_CELL``), so a layout of the PC scheduler holds
+its 32 integrated clock gates and the clock tree is built through them.
+
+A unit that takes whole configuration tables (the address map, the rebalancer and the migration
+engine) has 5,000 to 7,000 ports, more than the edge of a die sized by its cells can hold at the
+platform's spacing of two tracks per pin on M4 and M5. Such a unit is run with pins on M4 and M6 and
+on M5 and M7 at one track (``IO_PLACER_H="M4 M6" IO_PLACER_V="M5 M7" PLACE_PINS_ARGS="-min_distance 1
+-min_distance_in_tracks"``) and, where that is still short, a lower ``CORE_UTILIZATION``. In the block
+these ports are wires from the register block, so the pin spacing only concerns the unit layout.
+
 A hook at the end of the flow (``syn/pnr/final_report.tcl``) writes the worst setup and hold slack
 of each corner and the count of unrouted signal nets to ``6_signoff.rpt``, and the five worst
 paths of each check and corner to ``6_corner_paths.rpt``. ``make pnr-report`` reads these with
@@ -174,6 +184,14 @@ Each unit is laid out at the size of the build named in the table.
      - large
      - whole
      - small, and a check of the flow itself
+   * - ``hbc_pc_sched``
+     - large
+     - whole, 16-entry queue, 16 banks, refresh slice, 32 clock gates
+     - the unit replicated 64 times, laid out with its clock gates
+   * - ``hbc_rebalancer``
+     - large
+     - whole, 8 regions of 64 entries, 2 stacks, at 30% utilization with the pin settings above
+     - 5,191 ports
 
 ``make pnr-report`` gives these figures for the finished layouts. Slack is in ps, area in um².
 
@@ -210,6 +228,36 @@ Each unit is laid out at the size of the build named in the table.
      - +49.1
      - 0
      - 0
+   * - ``hbc_pc_sched``
+     - 10,313
+     - 0
+     - 1,431
+     - +455.3
+     - +82.2
+     - +1,309.4
+     - +36.5
+     - 0
+     - 0
+   * - ``hbc_rebalancer``
+     - 18,685
+     - 0
+     - 1,708
+     - +528.8
+     - +67.0
+     - +1,420.0
+     - +30.5
+     - 0
+     - 0
+
+The PC scheduler's worst setup path at the slow corner runs from the ``sched_timing`` input to the
+enable of a clock gate of a refresh counter (the gate's setup check), and its tightest hold is at
+the fast corner (+36.5 ps). CTS built a gated tree under each of the 32 gates. The layout took 49
+minutes with 4 threads. A first run without the gate cells met as well, with 11,937 cells, because
+the enable flops then carry their own multiplexers. The rebalancer took 69 minutes with 4 threads.
+Its worst setup path runs from the visited region to the slot bitmap, and its tightest hold is in
+the temperature synchronizer. Both were laid out on the RTL of commit 5218f15, so the rebalancer's
+layout comes before the start check of review row 22 added one term to its start. The machine ran
+other builds and a second layout at the same time.
 
 The ingress read path took 2 hours 21 minutes with 5 threads on a machine that was running other
 builds, 98 minutes of it in detailed routing, which needed 17.7 GB. The router started from 17,664
