@@ -78,8 +78,9 @@ and ccache, fails if Verilator, slang, Yosys, eqy, SymbiYosys or their solvers a
 ## Measured results
 
 All figures are for the large build unless noted. Synthesis figures are from Yosys with the ASAP7
-slow-corner (SS) libraries and OpenSTA at 2.5 ns, before placement, so wires carry no RC. The RAMs
-(4 reorder RAMs of 128 x 512 and 16 write pools of 16 x 576) are black-box macros and are not
+slow-corner (SS) libraries and OpenSTA at 2.5 ns, before placement, so wires carry no RC. The RAM
+wrappers (4 reorder RAMs of 128 x 512, 4 burst address RAMs of 128 x 34, the write pools of
+16 x 576 and the migration engine's copy buffer of 4 x 512) are black boxes in synthesis and are not
 counted.
 
 | figure | target | measured | make target |
@@ -93,24 +94,26 @@ counted.
 | host bandwidth lost while that migration runs | 10% of one port or less | R 0.006 beats per cycle summed over the four ports (0.2%), W none (-0.011, within run-to-run noise) | `make test` (top_mig_rate_cap) |
 | PC scheduler with refresh slice, cells | under 6,000 | 8,937 (missed, listed) | `make synth-pc` |
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +742.9 ps | `make synth-pc` |
-| line and branch coverage of `rtl/` | 90% or more | 531 of 535 line points (99.3%), 726 of 730 branch points (99.5%) | `make coverage` |
-| cover points hit | every one | 58 of 58 | `make coverage` |
+| line and branch coverage of `rtl/` | 90% or more | 533 of 535 line points (99.6%), 726 of 730 branch points (99.5%) | `make coverage` |
+| cover points hit, none counted in reset | every one | 59 of 59 | `make coverage` |
 | formal tasks | every one proved | 11 of 11 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, isolation at 16, read tracker at 12 and 13, migration at 10), every cover reached; 446 s on 2 cores in the CI run below | `make formal` |
 | mutants killed, equivalent or waived (at most 2) | 30 of 30 | 30 of 30 on the current RTL: 25 killed, 4 proved equivalent, 1 waived; 402 s on 2 cores in the CI run below | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps | `make pnr UNIT=ingress_rd` |
 | small build from X in Icarus, control outputs known after reset | every one | met (527,007 cells with clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 527,007-cell netlist with its clock gates (1,307 cycles in under 4 s, after a 15-minute, 4.0 GB Verilator build) | `make gate` |
-| full large build, cells summed over units | none | 2.03 million, before the scheduler redesign and the ingress exit check | `make synth` |
-| full large build, worst setup slack of any unit at 400 MHz | 0 or more | +514 ps, before the same changes | `make synth` |
+| full large build, cells summed over units | none | 1,892,747 (the ingress 98,994 per port, the PC scheduler 9,939 per PC in this flow's mapping) | `make synth` |
+| full large build, worst setup slack of any unit at 400 MHz | 0 or more | +681.4 ps (stack router) | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes on 2026-12-19 with lint, elab, test, coverage, formal and mutants (274 passed, 0 failed), of which make test 13.7 minutes | `bash .ci/run` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | well inside 120 minutes | 56.1 minutes on 2026-12-19 with lint, elab, test, coverage, formal and mutants (274 passed, 0 failed), of which make test 35.4 minutes | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
-flattened design did not fit in memory here, and it was not run again after the scheduler redesign.
-`syn/synth_unit.sh` on `hbc_ingress` alone with the exit check gives 98,994 cells and +1,135 ps.
-Paths between units are covered by the 20% input and output delay budget at every unit boundary,
-and the top level adds no logic between units. The perf and migration figures are printed in
+flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
+count differs from that of `make synth-pc`, which uses the flow's own synthesis and is the figure
+against the target. It was run on commit f558d8b, before the register block took the rebalancer's
+start (one more input and two gates). Paths between units are covered by the 20% input and output
+delay budget at every unit boundary. The top level adds no logic between units except the OR of the
+four ingress isolation busy flags into the register block. The perf and migration figures are printed in
 `build/test_logs/top_large.log` and `top_mig_large.log`. The two-core CI run shared its cores with a layout
 and other builds for most of its time, and the eight-core run had the machine to itself.
 
