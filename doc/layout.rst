@@ -192,6 +192,10 @@ Each unit is laid out at the size of the build named in the table.
      - large
      - whole, 8 regions of 64 entries, 2 stacks, at 30% utilization with the pin settings above
      - 5,191 ports
+   * - ``hbc_addr_map`` (read pipeline, ``PARAMS="HAS_DATA 0" FLOW_VARIANT=read``)
+     - large
+     - whole, at 25% utilization with the pin settings above
+     - 6,946 ports
 
 ``make pnr-report`` gives these figures for the finished layouts. Slack is in ps, area in um².
 
@@ -248,6 +252,16 @@ Each unit is laid out at the size of the build named in the table.
      - +30.5
      - 0
      - 0
+   * - ``hbc_addr_map`` (read)
+     - 19,054
+     - 0
+     - 1,678
+     - +749.1
+     - +96.5
+     - +1,372.7
+     - +45.4
+     - 2 (fails)
+     - 0
 
 The PC scheduler's worst setup path at the slow corner runs from the ``sched_timing`` input to the
 enable of a clock gate of a refresh counter (the gate's setup check), and its tightest hold is at
@@ -258,6 +272,31 @@ Its worst setup path runs from the visited region to the slot bitmap, and its ti
 the temperature synchronizer. Both were laid out on the RTL of commit 5218f15, so the rebalancer's
 layout comes before the start check of review row 22 added one term to its start. The machine ran
 other builds and a second layout at the same time.
+
+The address map's read pipeline meets timing at both corners but fails on two router violations.
+Both are M5 spacing at the die edge between the clock pin and the ``in_line`` pins beside it, which
+the one-track pin spacing puts too close. It took 80 minutes with 4 threads. The other units have
+not reached a finished layout:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - runs and outcome
+   * - ``hbc_addr_map`` (write pipeline, the default parameters)
+     - at the default pin settings, 7,000-odd ports did not fit the die edge. With the settings above
+       and 30% utilization it was stopped in placement, to leave memory for the other runs.
+   * - ``hbc_addr_map`` (migration pipeline, ``PARAMS="MIGRATION 1 HAS_DATA 1"
+       FLOW_VARIANT=migrate``)
+     - the ports did not fit at the default settings. With the settings above and 30% utilization
+       detailed routing reached 10 GB and was ended by the kernel's memory limit in its second pass,
+       with 3,356 violations left, while other runs shared the machine.
+   * - ``hbc_migrate``
+     - 7,000 ports did not fit at the default settings (3,936 places). A second run with the settings
+       above has not finished.
+   * - ``hbc_data_lane``
+     - one run with the settings above has not finished.
+
 
 The ingress read path took 2 hours 21 minutes with 5 threads on a machine that was running other
 builds, 98 minutes of it in detailed routing, which needed 17.7 GB. The router started from 17,664
