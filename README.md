@@ -96,8 +96,8 @@ counted.
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +742.9 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 533 of 535 line points (99.6%), 726 of 730 branch points (99.5%) | `make coverage` |
 | cover points hit, none counted in reset | every one | 59 of 59 | `make coverage` |
-| formal tasks | every one proved | 11 of 11 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, isolation at 16, read tracker at 12 and 13, migration at 10), every cover reached; 446 s on 2 cores in the CI run below | `make formal` |
-| mutants killed, equivalent or waived (at most 2) | 30 of 30 | 30 of 30 on the current RTL: 25 killed, 4 proved equivalent, 1 waived; 402 s on 2 cores in the CI run below | `make mutants` |
+| formal tasks | every one proved | 11 of 11 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, isolation at 16, read tracker at 12 and 13, migration at 10), every cover reached; 301 s on 2 cores in the CI run below | `make formal` |
+| mutants killed, equivalent or waived (at most 2) | 30 of 30 | 30 of 30 on the current RTL: 25 killed, 4 proved equivalent, 1 waived; 409 s on 2 cores in the CI run below | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps | `make pnr UNIT=ingress_rd` |
 | PC scheduler with refresh slice and its 32 clock gates, laid out | as above | 10,313 cells, 1,431 um², setup +455 ps WC and +1,309 ps BC, hold +82 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=pc_sched` |
@@ -107,8 +107,8 @@ counted.
 | small build netlist, one top-level test | passes | one_pc_single passes on the 527,007-cell netlist with its clock gates (1,307 cycles in under 4 s, after a 15-minute, 4.0 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,892,747 (the ingress 98,994 per port, the PC scheduler 9,939 per PC in this flow's mapping) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +681.4 ps (stack router) | `make synth` |
-| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes on 2026-12-19 with lint, elab, test, coverage, formal and mutants (274 passed, 0 failed), of which make test 13.7 minutes | `bash .ci/run` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | well inside 120 minutes | 56.1 minutes on 2026-12-19 with lint, elab, test, coverage, formal and mutants (274 passed, 0 failed), of which make test 35.4 minutes | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since 30 tests were added | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 43.7 minutes on 2026-12-19 with lint, elab, test, coverage, formal and mutants (304 passed, 0 failed, 8 known failures run), of which make test 28.5 minutes, formal 301 s and mutants 409 s | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
@@ -117,8 +117,7 @@ against the target. It was run on commit f558d8b, before the register block took
 start (one more input and two gates). Paths between units are covered by the 20% input and output
 delay budget at every unit boundary. The top level adds no logic between units except the OR of the
 four ingress isolation busy flags into the register block. The perf and migration figures are printed in
-`build/test_logs/top_large.log` and `top_mig_large.log`. The two-core CI run shared its cores with a layout
-and other builds for most of its time, and the eight-core run had the machine to itself.
+`build/test_logs/top_large.log` and `top_mig_large.log`. The two-core CI run had its two cores to itself, while layouts ran on the other six.
 
 ## Known issues
 
@@ -149,5 +148,6 @@ and other builds for most of its time, and the eight-core run had the machine to
 | At the largest spacings (tRCD equal to tRAS, 63 cycles) the oldest write can be passed by younger aged reads of its bank. | After the write's ACT its column also needs a lane grant, and a younger aged read to another row of the bank precharges the bank as soon as tRAS allows, which is the cycle the write's column becomes legal. This repeats every 64 cycles. sched_max_spacing passes with its named seed, but its oldest request exceeds the bench's 864-cycle service bound by one cycle with seeds 1 to 6. With tRAS longer than tRCD the write has that difference in cycles to take its grant. |
 | A write batch returns to reads above the low watermark whenever no write can issue for a cycle (sched_batching). | In a steady 2:1 mix on one PC of the small build this gives about two writes per batch. The interface specification allows a return only at the low watermark, on an aged read or after 15 cycles with no write able to go. With the early return removed, so that the block follows that rule, sched_batching passes but perf_full misses its bandwidth target (R 0.889 and W 0.445 beats per cycle on the worst port), because reads then idle while a write waits out its row timing. |
 | Idle REFpbs are not round-robin at every tick period (refresh_round_robin). | Each PC's scan moves one bank per cycle, so the REFpbs step by the pace period modulo 16. They are ascending at tREFI 1560, skip every second bank at 800 and alternate between two banks while hot. Under traffic a bank can be refreshed twice in a row while an idle bank is passed over. The refresh bounds still hold. A round-robin pointer beside the scan was tried. It passes refresh_round_robin and perf_full, but fails refresh_pace, whose credit model charges a REFpb a few cycles late, and sched_register_sensitivity, whose pull-in and postpone stimulus relied on the old order, so it was not taken. |
+| CI takes 43.7 minutes on two cores, over the half hour it aims at. | make test is 28.5 minutes of it, with the large-build top-level benches the longest. The last eight-core run took 22.2 minutes, with 30 fewer tests. |
 | The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads. | Larger models did not finish in five minutes. `model/README.md` lists what each leaves out. |
 | In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch. | Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot. |
