@@ -148,6 +148,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | At the largest spacings (tRCD equal to tRAS, 63 cycles) the oldest write can be passed by younger aged reads of its bank. | After the write's ACT its column also needs a lane grant, and a younger aged read to another row of the bank precharges the bank as soon as tRAS allows, which is the cycle the write's column becomes legal. This repeats every 64 cycles. sched_max_spacing passes with its named seed, but its oldest request exceeds the bench's 864-cycle service bound by one cycle with seeds 1 to 6. With tRAS longer than tRCD the write has that difference in cycles to take its grant. |
 | A write batch returns to reads above the low watermark whenever no write can issue for a cycle (sched_batching). | In a steady 2:1 mix on one PC of the small build this gives about two writes per batch. The interface specification allows a return only at the low watermark, on an aged read or after 15 cycles with no write able to go. With the early return removed, so that the block follows that rule, sched_batching passes but perf_full misses its bandwidth target (R 0.889 and W 0.445 beats per cycle on the worst port), because reads then idle while a write waits out its row timing. |
 | Idle REFpbs are not round-robin at every tick period (refresh_round_robin). | Each PC's scan moves one bank per cycle, so the REFpbs step by the pace period modulo 16. They are ascending at tREFI 1560, skip every second bank at 800 and alternate between two banks while hot. Under traffic a bank can be refreshed twice in a row while an idle bank is passed over. The refresh bounds still hold. A round-robin pointer beside the scan was tried. It passes refresh_round_robin and perf_full, but fails refresh_pace, whose credit model charges a REFpb a few cycles late, and sched_register_sensitivity, whose pull-in and postpone stimulus relied on the old order, so it was not taken. |
+| The primitives (`hbc_fifo`, `hbc_rr_arb`, `hbc_age_matrix`, `hbc_gated_reg`, the RAM wrapper and the synchronizers) carry no bound checker of their own. | Their users' checkers and the top-level models cover them only through the units that instantiate them, so a FIFO overflow or a two-hot grant is seen only where it changes a unit's outputs. |
 | CI takes 43.7 minutes on two cores, over the half hour it aims at. | make test is 28.5 minutes of it, with the large-build top-level benches the longest. The last eight-core run took 22.2 minutes, with 30 fewer tests. |
 | The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads. | Larger models did not finish in five minutes. `model/README.md` lists what each leaves out. |
 | In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch. | Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot. |
