@@ -504,8 +504,8 @@ Results
 -------
 
 A run of ``bash .ci/run`` on a clean clone with two cores (``taskset -c 0,1``) gave the following
-with no exclusion. The cover-point count is summed over every bench. In the data of the eight-core
-CI run each of the 58 points was also hit in at least one top-level bench.
+with no exclusion, on the commit before these results were written in. The cover-point count is
+summed over every bench, and no cover point counts while its unit's reset is asserted.
 
 .. list-table::
    :header-rows: 1
@@ -515,13 +515,13 @@ CI run each of the 58 points was also hit in at least one top-level bench.
      - measured
    * - line points of ``rtl/``
      - 90% or more
-     - 531 of 535 (99.3%)
+     - 533 of 535 (99.6%)
    * - branch points of ``rtl/``
      - 90% or more
      - 726 of 730 (99.5%)
    * - cover points hit
      - every one
-     - 58 of 58
+     - 59 of 59
 
 Every design unit is at 100% except three.
 
@@ -530,6 +530,5 @@ Every design unit is at 100% except three.
   because no test programs those values.
 * hbc_migrate (50 of 51 lines, 67 of 68 branches). The ``default`` arm of the phase case is never
   run.
-* hbc_rebalancer (28 of 31 lines, 57 of 58 branches). The two aborts of a region visit and the
-  ``default`` arm of its state case are never run. This run came before ``dv/rebal``, which runs
-  both aborts (30 of 31 lines and 57 of 58 branches from that bench alone, seed 1).
+* hbc_rebalancer (30 of 31 lines, 57 of 58 branches). The ``default`` arm of its state case is
+  never run.
