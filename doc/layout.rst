@@ -192,6 +192,10 @@ Each unit is laid out at the size of the build named in the table.
      - large
      - whole, 8 regions of 64 entries, 2 stacks, at 30% utilization with the pin settings above
      - 5,191 ports
+   * - ``hbc_data_lane``
+     - large
+     - whole, write pool of 16 x 576 in 13 macros, with the pin settings above
+     - one lane of the 16 per stack, 2,635 ports
    * - ``hbc_addr_map`` (read pipeline, ``PARAMS="HAS_DATA 0" FLOW_VARIANT=read``)
      - large
      - whole, at 25% utilization with the pin settings above
@@ -252,6 +256,16 @@ Each unit is laid out at the size of the build named in the table.
      - +30.5
      - 0
      - 0
+   * - ``hbc_data_lane``
+     - 29,547
+     - 13
+     - 5,512
+     - +1,099.0
+     - +55.1
+     - +1,554.3
+     - +5.8
+     - 0
+     - 0
    * - ``hbc_addr_map`` (read)
      - 19,054
      - 0
@@ -272,6 +286,10 @@ Its worst setup path runs from the visited region to the slot bitmap, and its ti
 the temperature synchronizer. Both were laid out on the RTL of commit 5218f15, so the rebalancer's
 layout comes before the start check of review row 22 added one term to its start. The machine ran
 other builds and a second layout at the same time.
+
+The data lane took 66 minutes with 4 threads. Its tightest hold is at the fast corner (+5.8 ps),
+from the pool write register to a write-pool macro, and its worst setup path runs from the
+``ret_grant`` input to the return data register.
 
 The address map's read pipeline meets timing at both corners but fails on two router violations.
 Both are M5 spacing at the die edge between the clock pin and the ``in_line`` pins beside it, which
@@ -294,8 +312,6 @@ not reached a finished layout:
    * - ``hbc_migrate``
      - 7,000 ports did not fit at the default settings (3,936 places). A second run with the settings
        above has not finished.
-   * - ``hbc_data_lane``
-     - one run with the settings above has not finished.
 
 
 The ingress read path took 2 hours 21 minutes with 5 threads on a machine that was running other

@@ -102,6 +102,7 @@ counted.
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps | `make pnr UNIT=ingress_rd` |
 | PC scheduler with refresh slice and its 32 clock gates, laid out | as above | 10,313 cells, 1,431 um², setup +455 ps WC and +1,309 ps BC, hold +82 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=pc_sched` |
 | rebalancer, laid out | as above | 18,685 cells, 1,708 um², setup +529 ps WC and +1,420 ps BC, hold +67 ps WC and +31 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=rebalancer` with the pin settings of `doc/layout.rst` |
+| data lane, laid out | as above | 29,547 cells and 13 macros, 5,512 um², setup +1,099 ps WC and +1,554 ps BC, hold +55 ps WC and +6 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=data_lane` with the pin settings of `doc/layout.rst` |
 | address map read pipeline, laid out | as above | 19,054 cells, setup +749 ps WC and +1,373 ps BC, hold +97 ps WC and +45 ps BC, 0 unrouted, 2 DRC (missed, listed) | `make pnr UNIT=addr_map PARAMS="HAS_DATA 0"` with the pin settings of `doc/layout.rst` |
 | small build from X in Icarus, control outputs known after reset | every one | met (527,007 cells with clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 527,007-cell netlist with its clock gates (1,307 cycles in under 4 s, after a 15-minute, 4.0 GB Verilator build) | `make gate` |
@@ -133,7 +134,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | In the top-level benches each migration property instance watches one line. | One instance watches the first line the engine copies, from its copy read on, and takes few host writes in most tests. The other watches device line 0 from reset, and only top_mig_first_line_hammer aims traffic at it. A fault that misplaces writes to other lines is caught by the read checks and the map checker alone. |
 | Mutant row 6 is waived. | It reads past the end of a two-entry vector. Verilator reads entry 0 there, so no simulation can differ, and the standard reads X, so eqy cannot prove it equal. |
 | The mutant draw samples the redesigned scheduler poorly. | The recorded random source (`yes 7331`) repeats every five bytes, so the shuffle is far from uniform. Seven rows fall in `hbc_pc_sched_timing.sv` and none in `hbc_pc_sched.sv`, `hbc_refresh.sv` or `hbc_sched_derive.sv`. |
-| The address map's write and migration pipelines, the migration engine and a data lane have no finished layout, and the read pipeline's layout has 2 router DRC violations. | These units take whole configuration tables, 5,000 to 7,000 ports, which did not fit the die edge at the platform's pin spacing. With pins on two layer pairs at one track, the read pipeline met timing at both corners but left two M5 spacing violations between the clock pin and its neighbours. The migration pipeline's detailed routing reached 10 GB and was ended by the memory limit beside other runs, the write pipeline was stopped to free memory, and the engine and the data lane had not finished when these figures were taken. `doc/layout.rst` lists each run. The ingress read path, the refresh tick generator, the PC scheduler with its clock gates and the rebalancer meet every check. |
+| The address map's write and migration pipelines and the migration engine have no finished layout, and the read pipeline's layout has 2 router DRC violations. | These units take whole configuration tables, 5,000 to 7,000 ports, which did not fit the die edge at the platform's pin spacing. With pins on two layer pairs at one track, the read pipeline met timing at both corners but left two M5 spacing violations between the clock pin and its neighbours. The migration pipeline's detailed routing reached 10 GB and was ended by the memory limit beside other runs, the write pipeline was stopped to free memory, and the engine had not finished when these figures were taken. `doc/layout.rst` lists each run. The ingress read path, the refresh tick generator, the PC scheduler with its clock gates, the rebalancer and a data lane meet every check. |
 | The gate-level run in Verilator is two-valued. | Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run. |
 | The migration map pipeline has no swap tail. | A request that read its entries in the cycle before the swap leaves with the old current entry. This is safe only because the engine never has a copy request in the map at a swap, so the re-read of the migration pipeline is not tested. |
 | The placement of a line in flight when its region is disabled and its table rewritten is not specified. | The line completes normally and is placed by the new table. |
