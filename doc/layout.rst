@@ -195,7 +195,7 @@ Each unit is laid out at the size of the build named in the table.
    * - ``hbc_data_lane``
      - large
      - whole, write pool of 16 x 576 in 13 macros, with the pin settings above
-     - one lane of the 16 per stack, 2,635 ports
+     - one lane of the 8 per stack, 2,635 ports
    * - ``hbc_addr_map`` (read pipeline, ``PARAMS="HAS_DATA 0" FLOW_VARIANT=read``)
      - large
      - whole, at 25% utilization with the pin settings above
