@@ -30,16 +30,22 @@ row_of() {
 }
 
 # Prints one line for every fault of the table itself.
-# With MUTANT_PARTIAL=1, while rows are still being drawn, fewer than 30 rows and fewer than 15
-# of a class are accepted.
+# Rows 1 to 30 are the draw. Rows above 30 put back faults of an earlier draw and say so in their
+# note. With MUTANT_PARTIAL=1, while rows are still being drawn, fewer than 30 drawn rows and
+# fewer than 15 of a class are accepted.
 check_table() {
   rows | awk -F'\t' -v root="$root" -v full="$1" -v partial="${MUTANT_PARTIAL:-0}" '
     NF != 8 { print "row " NR " has " NF " columns, not 8"; next }
     {
-      rows++
       if (seen[$1]++) print "row id " $1 " is used twice"
       if ($2 != "control" && $2 != "other") print "row " $1 " has class " $2
-      count[$2]++
+      if ($1 !~ /^[0-9]+$/) print "row id " $1 " is not a number"
+      if ($1 + 0 > 30) {
+        if ($8 !~ /^restored /) print "row " $1 " is past the draw and its note does not begin with restored"
+      } else {
+        rows++
+        count[$2]++
+      }
       file = $3
       sub(/:[0-9]+$/, "", file)
       if (file == $3 || system("test -f \"" root "/" file "\"") != 0) print "row " $1 " names no RTL line: " $3
@@ -52,11 +58,11 @@ check_table() {
     }
     END {
       if (waived > max_waived) print waived " rows waived, at most " max_waived " allowed"
-      if (full && partial != 1 && rows != 30) print rows " rows, not 30"
+      if (full && partial != 1 && rows != 30) print rows " drawn rows, not 30"
       if (full && partial != 1 && (count["control"] != 15 || count["other"] != 15))
         print count["control"] + 0 " control and " count["other"] + 0 " other rows, not 15 and 15"
       if (full && partial == 1 && (rows > 30 || count["control"] > 15 || count["other"] > 15))
-        print rows " rows, " count["control"] + 0 " control and " count["other"] + 0 " other, more than 30, 15 and 15"
+        print rows " drawn rows, " count["control"] + 0 " control and " count["other"] + 0 " other, more than 30, 15 and 15"
     }
   ' max_waived="$max_waived"
 }
