@@ -733,15 +733,20 @@ take the cycle of the command register. ``a_hit_row_open`` and ``a_open_row_hit`
 ``rtl/chk/hbc_pc_sched_chk.sv`` check both directions, and ``a_open_row_stored`` checks the store
 against the rows rebuilt from the row commands.
 
-Every miss can ask for a row command. A miss asks for a PRE of an open bank only when no valid hit
-of that bank is queued (``bank_kept``), with every valid hit counted outside the age cap and only
-the aged hits (and those that age at this tick) while an entry is aged. A hit enqueued in the
-cycle of a PRE decision or the cycle before was not seen by stage 1, so stage 2 holds such a PRE
-back. While an entry is aged, the bank of the oldest queued entry is exempt from the rule when
-that entry is a miss. Stage 2 prefers the oldest entry to every other miss of its bank, so that PRE
-is its own, and the oldest request is never held behind younger aged hits. The oldest entry comes
-from a second request vector of the age matrix. ``a_pre_spares_hits`` checks that a queue PRE
-leaves every queued hit of its bank alone outside the age cap, and every older aged hit inside it.
+Every miss can ask for a row command. Outside the age cap, stage 2 holds the PRE of a miss as well
+as its ACT until its bank group may take an ACT (tRRD_S, tRRD_L and tFAW). While an entry is aged,
+the PRE of an aged miss waits only for its own bank's timing, because aged requests go oldest first
+and the ACT spacings do not apply to a PRE. Otherwise an aged PRE would wait out tRRD_L after an ACT
+of its group while a younger aged request of another group went first. A miss asks for a PRE of an
+open bank only when no valid hit of that bank is queued (``bank_kept``), with every valid hit
+counted outside the age cap and only the aged hits (and those that age at this tick) while an entry
+is aged. A hit enqueued in the cycle of a PRE decision or the cycle before was not seen by stage 1,
+so stage 2 holds such a PRE back. While an entry is aged, the bank of the oldest queued entry is
+exempt from the rule when that entry is a miss. Stage 2 prefers the oldest entry to every other
+miss of its bank, so that PRE is its own, and the oldest request is never held behind younger aged
+hits. The oldest entry comes from a second request vector of the age matrix. ``a_pre_spares_hits``
+checks that a queue PRE leaves every queued hit of its bank alone outside the age cap, and every
+older aged hit inside it.
 
 Age cap
 ~~~~~~~

@@ -518,6 +518,10 @@ module hbc_pc_sched
   // STAGE 2 ELIGIBILITY
   // Stage 1 is a cycle old, so entries of banks commanded in the last cycle are
   // masked here. This also covers the entry issued in the last cycle.
+  // While an entry is aged, a miss whose bank is open skips its group's ACT readiness, because
+  // tRRD and tFAW hold only an ACT. Otherwise an aged PRE waited out tRRD_L while a younger aged
+  // request of another group went first. Outside the age cap the order is free, and the PRE
+  // keeps the ACT readiness there.
   logic             issue_enable;
   logic [DEPTH-1:0] col_elig;
   logic [DEPTH-1:0] row_elig;
@@ -531,15 +535,19 @@ module hbc_pc_sched
       logic group_rd;
       logic group_wr;
       logic group_act;
+      logic bank_is_open;
+      logic row_timing;
       group_rd = ((rd_ready & entry_q[i].group_onehot) != '0);
       group_wr = ((wr_ready & entry_q[i].group_onehot) != '0);
       group_act = ((act_ready & entry_q[i].group_onehot) != '0);
+      bank_is_open = bank_select(bank_open, entry_q[i].group_onehot, entry_q[i].member_onehot);
       live = issue_enable && !(row_cmd.valid && (row_bank_match[i] || row_all))
           && !(col_cmd.valid && col_bank_match[i]);
       col_timing = entry_write[i] ? (wr_grant && group_wr) : (rd_grant && group_rd);
       col_elig[i] = s1_col_cand_q[i] && live && col_timing
                  && (s1_any_aged_q ? entry_aged_q[i] : mode_match[i]);
-      row_elig[i] = s1_row_cand_q[i] && live && group_act && (!s1_any_aged_q || entry_aged_q[i]);
+      row_timing = group_act || (s1_any_aged_q && bank_is_open);
+      row_elig[i] = s1_row_cand_q[i] && live && row_timing && (!s1_any_aged_q || entry_aged_q[i]);
     end
   end
 
