@@ -801,14 +801,17 @@ targets its open row, so such a PRE is never followed by an ACT of the row it cl
 to that row waited. A request counts from its handshake at the PC queue, so only a PRE that is
 already decided in the cycle of that handshake, and seen on the row command bus in the next cycle,
 can still close its row. While any entry is aged, a PRE never closes a row that another aged
-request targets, except the PRE of the oldest queued request, which no younger request holds back. Refresh closes idle banks only, and a forced refresh closes every bank.
+request targets, except the PRE of the oldest queued request, which no younger request holds back.
+Refresh closes idle banks only, and a forced refresh closes every bank.
 
 An entry passes the age cap (is aged) between H + 2 and 2H + 1 cycles after the cycle in which it
-was enqueued, with H = max(age cap / 2, 1) rounded down. While any entry of a queue is aged, the
+was enqueued, with H = max(age cap / 2, 1) rounded down. While the oldest queued request is an aged
+row miss, no other request of its bank takes a column command. While it is an aged row hit, no
+request of the other direction takes a column command. While any entry of a queue is aged, the
 queue issues only aged entries, row hits or not, oldest first among those whose next command the
-rules above allow, and in either direction. The switch
-to writes on an aged write applies only while no read is aged, and the switch to reads on an aged
-read only while no write is aged. With both aged the mode holds.
+rules above allow, and in either direction. The switch to writes on an aged write applies only
+while no read is aged, and the switch to reads on an aged read only while no write is aged. With
+both aged the mode holds.
 
 The age cap is internal. The cycle in which a request enters its PC queue is not seen at the ports,
 and we give no bound in cycles on the wait of a queued request, because an aged request still waits
