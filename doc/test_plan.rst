@@ -241,6 +241,9 @@ its own bank counters a cycle or two late. At every queue command it applies the
   mode holds while reads and writes are both aged.
 * With nothing aged, an older request of the same direction and kind that was ready no later is not
   passed over.
+* While one request is the oldest queued one, aged and a row miss in every cycle of the selection,
+  no other request of its bank takes a column command. While it is aged and a row hit in every
+  cycle of the selection, no request of the other direction takes a column command.
 * No PRE for a request that cannot yet be aged closes a row that a queued request hits, and no PRE
   for an aged request closes a row that an older aged request hits. With refresh off, a PRE that no
   waiting request needs closes no row that a queued request hits.
@@ -252,11 +255,12 @@ its own bank counters a cycle or two late. At every queue command it applies the
 It allows six cycles from a selection to its command at the pins. A request is a row hit while its
 bank is open at its row, and the checker counts it as one from the later of its enqueue bound and
 the ACT of that row. An aged request may take a command ahead of an older aged one only when the
-older one could not have taken its own. A PRE counts as ready only when no request that it may wait
-for was queued to its bank's open row in the last six cycles. For a PRE outside the age cap that is
-any such request, and for an aged PRE an older one that may be aged. With nothing aged, a PRE is
-also left unchecked against older requests while any row hit of the PC waited in the last six
-cycles.
+older one could not have taken its own, or when the older one is a row hit of the bank of a row miss
+that may have been the oldest queued request in some cycle of the selection. A PRE counts as ready
+only when no request that it may wait for was queued to its bank's open row in the last six cycles.
+For a PRE outside the age cap that is any such request, and for an aged PRE an older one that may be
+aged. With nothing aged, a PRE is also left unchecked against older requests while any row hit of
+the PC waited in the last six cycles.
 
 The interface specification leaves these points open. Where the checker takes a side, it is given:
 
@@ -264,9 +268,9 @@ The interface specification leaves these points open. Where the checker takes a 
 * whether requests go in age order when nothing is aged. The checker takes it that they do within
   one direction and bus, from the age matrix of the requirements,
 * whether an aged request of the mode's direction may take the column bus ahead of an older aged
-  request of the other direction while the mode holds. The checker takes it that it may. In
-  sched_age_order a younger aged request went ahead of an older one in the small build's aged
-  queue of 6 and in the large build's of 14,
+  request of the other direction, other than the oldest queued one, while the mode holds. The
+  checker takes it that it may. In sched_age_order a younger aged request went ahead of an older one
+  in the small build's aged queue of 6 and in the large build's of 14,
 * what an eligible read is. Every RD leaves a cycle in which no read can issue, so a write below the
   high watermark may start a batch after any RD, and the turnaround count has no bound.
 

@@ -207,6 +207,7 @@ struct OrderRequest {
   bool legal = false;      // and so do the rules across banks
   int64_t ready_since = kNever;  // own_ready since then
   int64_t legal_since = kNever;  // legal since then
+  std::vector<std::pair<int64_t, int64_t>> miss_spans;  // first and last cycle of each run as a row miss
 };
 
 struct Candidate {
@@ -344,6 +345,13 @@ class SchedWatch {
       const int previous = r.next;
       r.next = timing_.row(r.bank) == r.row ? NEXT_COLUMN : timing_.open(r.bank) ? NEXT_PRE : NEXT_ACT;
       if (r.next != previous) r.ready_since = r.legal_since = kNever;
+      if (r.next != NEXT_COLUMN) {
+        if (r.miss_spans.empty() || r.miss_spans.back().second != now - 1) {
+          r.miss_spans.push_back({now, now});
+        } else {
+          r.miss_spans.back().second = now;
+        }
+      }
       if (r.next == NEXT_COLUMN) {
         r.own_ready = timing_.column_bank_ok(r.bank, now) && !line_blocked(r);
         r.legal = r.own_ready && timing_.column_pc_ok(r.bank, r.write, now);
@@ -414,6 +422,7 @@ class SchedWatch {
   struct RuleCounts {
     uint64_t commands = 0, unmodeled = 0;
     uint64_t aged_first = 0, aged_oldest = 0, oldest_ready = 0, hit_first = 0, aged_row = 0, hit_before_miss = 0;
+    uint64_t oldest_bank = 0, oldest_turn = 0;  // column commands checked against the oldest aged request
     uint64_t violations = 0;
     std::map<std::string, uint64_t> broken;  // violations by rule
   };
@@ -421,6 +430,12 @@ class SchedWatch {
   RuleCounts check_rules() {
     derive_enqueue_bounds();
     RuleCounts counts;
+    std::vector<int> by_served;
+    for (const OrderRequest& r : requests) {
+      if (r.served != kNever) by_served.push_back(r.id);
+    }
+    std::sort(by_served.begin(), by_served.end(),
+              [this](int a, int b) { return requests[size_t(a)].served < requests[size_t(b)].served; });
 
     // no PRE that no request asks for while a queued request hits the row
     for (const LonePre& p : lone_pres_) {
@@ -455,6 +470,38 @@ class SchedWatch {
       }
       const bool y_young = t < y.handshake + h + 2;
       const int64_t y_ready = std::max(self->ready_since, y.handshake);
+
+      // Requests that were queued in some cycle of the selection: those still waiting, and those
+      // served in it.
+      std::vector<int> present;
+      for (const Candidate& c : q.waiting) present.push_back(c.id);
+      auto first_served = std::lower_bound(by_served.begin(), by_served.end(), t - kDecisionLag,
+                                           [this](int id, int64_t cycle) { return requests[size_t(id)].served < cycle; });
+      for (auto it = first_served; it != by_served.end() && requests[size_t(*it)].served < t; ++it) present.push_back(*it);
+
+      // While the oldest queued request is an aged miss no other request of its bank takes a column
+      // command, and while it is an aged hit no request of the other direction does. Checked only
+      // when one request was certainly the oldest queued one at the selection, aged, and a miss or
+      // a hit in every cycle of it. Every column command is taken to reach the pins as long after
+      // its selection as any other, so a request served kHitWindow or more cycles earlier had left.
+      std::vector<int> queued;
+      for (int id : present) {
+        if (requests[size_t(id)].served > t - kHitWindow) queued.push_back(id);
+      }
+      const OrderRequest* oldest = q.column ? certain_oldest(queued, t) : nullptr;
+      if (oldest && oldest->id != y.id && t >= oldest->enqueued_by + 2 * h + 1 + kDecisionLag) {
+        if (miss_over(*oldest, t - kDecisionLag, t)) {
+          counts.oldest_bank++;
+          if (oldest->bank == y.bank) {
+            violation(counts, "oldest-bank", q, *oldest, "was the oldest queued request, aged and a row miss of the bank");
+          }
+        } else if (!miss_in(*oldest, t - kDecisionLag, t)) {
+          counts.oldest_turn++;
+          if (oldest->write != y.write) {
+            violation(counts, "oldest-turn", q, *oldest, "was the oldest queued request, aged and a row hit of the other direction");
+          }
+        }
+      }
       for (const Candidate& z_state : q.waiting) {
         if (z_state.id == q.request) continue;
         const OrderRequest& z = requests[size_t(z_state.id)];
@@ -492,7 +539,9 @@ class SchedWatch {
         }
         // Oldest ready first among aged requests, row hits or not, in either direction. With reads and
         // writes aged the mode holds, so on the column bus only a pair of one direction is checked.
-        if (z_aged && older && same_bus && known && (!q.column || z.write == y.write)) {
+        // A hit of the bank of an aged miss that may have been the oldest queued request is held.
+        if (z_aged && older && same_bus && known && (!q.column || z.write == y.write) &&
+            !(q.column && oldest_miss_may_hold(present, z, t))) {
           counts.aged_oldest++;
           if (ready_first) violation(counts, "aged-oldest", q, z, "was aged, older and ready no later, and was passed over");
         }
@@ -520,6 +569,51 @@ class SchedWatch {
   // Enqueued before b in every order the bounds leave open.
   bool certainly_older(const OrderRequest& a, const OrderRequest& b) const {
     return (a.port == b.port && a.write == b.write && a.seq < b.seq) || a.enqueued_by < b.handshake;
+  }
+
+  // Whether r was a row miss in some cycle of a range (miss_in) or in every one (miss_over).
+  static bool miss_in(const OrderRequest& r, int64_t from, int64_t to) {
+    for (const auto& span : r.miss_spans) {
+      if (span.first <= to && span.second >= from) return true;
+    }
+    return false;
+  }
+  static bool miss_over(const OrderRequest& r, int64_t from, int64_t to) {
+    for (const auto& span : r.miss_spans) {
+      if (span.first <= from && span.second >= to) return true;
+    }
+    return false;
+  }
+
+  // The request that was certainly queued and the oldest of the listed ones for a command at cycle
+  // t, or null when the bounds leave that open.
+  const OrderRequest* certain_oldest(const std::vector<int>& present, int64_t t) const {
+    for (int id : present) {
+      const OrderRequest& x = requests[size_t(id)];
+      if (x.enqueued_by > t - kDecisionLag || x.served <= t) continue;
+      bool first = true;
+      for (int other : present) {
+        if (other != id && !certainly_older(x, requests[size_t(other)])) first = false;
+      }
+      if (first) return &x;
+    }
+    return nullptr;
+  }
+
+  // Whether a row miss of z's bank other than z may have been the oldest queued request in some
+  // cycle of the selection, which holds the column commands of that bank.
+  bool oldest_miss_may_hold(const std::vector<int>& present, const OrderRequest& z, int64_t t) const {
+    for (int id : present) {
+      const OrderRequest& x = requests[size_t(id)];
+      if (id == z.id || x.bank != z.bank || !miss_in(x, t - kDecisionLag, t)) continue;
+      bool passed = false;  // an older request was queued in the whole selection
+      for (int other : present) {
+        const OrderRequest& w = requests[size_t(other)];
+        if (other != id && w.served > t && certainly_older(w, x)) passed = true;
+      }
+      if (!passed) return true;
+    }
+    return false;
   }
 
   // Whether the PRE of z may have waited for a request to its bank's open row. Outside the age cap
@@ -787,7 +881,8 @@ void report_rules(TopBench& tb, SchedWatch& watch, std::vector<std::string>& not
   notes.push_back(text(int64_t(c.commands)) + " queue commands checked, " + text(int64_t(c.unmodeled)) + " not modeled (" + text(int64_t(c.aged_first)) + " aged-first, " +
                   text(int64_t(c.aged_oldest)) + " aged-oldest, " + text(int64_t(c.oldest_ready)) + " oldest-ready, " +
                   text(int64_t(c.hit_first)) + " hit-first, " + text(int64_t(c.aged_row)) + " aged-row, " +
-                  text(int64_t(c.hit_before_miss)) + " hit-before-miss pairs, " +
+                  text(int64_t(c.hit_before_miss)) + " hit-before-miss pairs, " + text(int64_t(c.oldest_bank)) +
+                  " oldest-bank and " + text(int64_t(c.oldest_turn)) + " oldest-turn column commands, " +
                   text(int64_t(c.violations)) + " violations" + broken + ")");
 }
 
