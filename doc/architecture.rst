@@ -634,6 +634,12 @@ buffering, as before (857 BUFx2 cells against 659).
      - not read
      - not read
      - +816.3
+   * - an aged PRE free of the bank-group ACT spacings while an entry is aged
+     - 10,271
+     - +60
+     - 1,644
+     - 730
+     - +855.5
 
 The second lever also moves the enqueue a cycle later, so a request enters its queue one cycle
 after its enqueue handshake. The enqueue register counts as queued for the refresh slice and is
