@@ -297,6 +297,7 @@ void Tlm::reset() {
   read_ar_cycles_.clear();
   clear_counters();
   clear_errors();
+  error_log.reset();
 }
 
 void Tlm::clear_counters() {
@@ -670,4 +671,76 @@ bool Tlm::settled_line(uint64_t device_line, uint8_t out[64]) const {
     known |= rec->mask;
   }
   return (known & ~state.poison) == ~uint64_t(0);
+}
+
+// ERROR LOG
+// The turn starts at the read channel's burst errors after reset.
+void TlmErrorLog::reset() {
+  for (auto& port : queue_) {
+    for (auto& source : port) source.clear();
+  }
+  for (int& t : turn_) t = ERR_READ_BURST;
+  next_edge_ = 0;
+  status_ = 0;
+  held_ = false;
+  first_ = TlmErrorEvent();
+  logged.clear();
+}
+
+void TlmErrorLog::post(const TlmErrorEvent& event) { queue_[event.port][event.source].push_back(event); }
+
+bool TlmErrorLog::pending() const {
+  for (const auto& port : queue_) {
+    for (const auto& source : port) {
+      if (!source.empty()) return true;
+    }
+  }
+  return false;
+}
+
+void TlmErrorLog::run_to(uint64_t edge) {
+  while (true) {
+    // next edge with an error that has arrived
+    uint64_t at = ~uint64_t(0);
+    for (const auto& port : queue_) {
+      for (const auto& source : port) {
+        if (!source.empty()) at = std::min(at, source.front().edge);
+      }
+    }
+    if (at == ~uint64_t(0)) break;
+    at = std::max(at, next_edge_);
+    if (at > edge) break;
+
+    for (int p = 0; p < kNumPorts; p++) {
+      for (int k = 0; k < kErrorSources; k++) {
+        const int s = (turn_[p] + k) % kErrorSources;
+        auto& source = queue_[p][s];
+        if (source.empty() || source.front().edge > at) continue;
+        TlmErrorEvent event = source.front();
+        source.pop_front();
+        event.edge = at;
+        turn_[p] = (s + 1) % kErrorSources;
+        if (held_) {
+          status_ |= 0x100;
+        } else {
+          held_ = true;
+          first_ = event;
+        }
+        status_ |= 1u << (event.kind - 1);
+        logged.push_back(event);
+        break;
+      }
+    }
+    next_edge_ = at + 1;
+  }
+  next_edge_ = std::max(next_edge_, edge + 1);
+}
+
+void TlmErrorLog::clear(uint32_t mask) {
+  status_ &= ~(mask & 0x107u);
+  if (status_ == 0) held_ = false;
+}
+
+uint32_t TlmErrorLog::info() const {
+  return uint32_t(first_.port) | (first_.write() ? 1u << 4 : 0u) | (uint32_t(first_.kind) << 8);
 }

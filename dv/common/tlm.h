@@ -148,6 +148,51 @@ struct TlmCount {
   bool contains(uint64_t value) const { return value >= min && value <= max; }
 };
 
+// ERROR LOG MODEL
+// The sources of one port, in the order of their turns.
+enum TlmErrorSource { ERR_READ_BURST, ERR_WRITE_BURST, ERR_READ_LINE, ERR_WRITE_LINE, kErrorSources };
+
+struct TlmErrorEvent {
+  int port = 0;
+  int source = ERR_READ_BURST;
+  int kind = 0;        // 1 isolation, 2 region, 3 protocol
+  uint64_t addr = 0;   // the burst's AxADDR
+  uint64_t edge = 0;   // earliest edge at the log; once logged, the edge it was taken
+  bool write() const { return source == ERR_WRITE_BURST || source == ERR_WRITE_LINE; }
+};
+
+// Each port hands the log one error per edge, taking its sources in turn from the one after the
+// source it took last. Ports that reach the log at one edge are taken lowest first.
+class TlmErrorLog {
+ public:
+  TlmErrorLog() { reset(); }
+  void reset();
+
+  // An error that can reach the log from this edge on. Events of one source keep their order.
+  void post(const TlmErrorEvent& event);
+  // Takes every error that reaches the log at or before this edge.
+  void run_to(uint64_t edge);
+  // ERR_STATUS write of one to clear. Once it reads zero the next error is held.
+  void clear(uint32_t mask);
+
+  uint32_t status() const { return status_; }
+  bool held() const { return held_; }
+  const TlmErrorEvent& first() const { return first_; }  // ERR_INFO and ERR_ADDR
+  uint32_t info() const;  // ERR_INFO, kept after a clear until the next error
+  int turn(int port) const { return turn_[port]; }
+  bool pending() const;
+
+  std::vector<TlmErrorEvent> logged;  // every error taken since reset, in log order
+
+ private:
+  std::deque<TlmErrorEvent> queue_[kNumPorts][kErrorSources];
+  int turn_[kNumPorts];
+  uint64_t next_edge_ = 0;
+  uint32_t status_ = 0;
+  bool held_ = false;
+  TlmErrorEvent first_;
+};
+
 class Tlm {
  public:
   Tlm() = default;
@@ -186,6 +231,8 @@ class Tlm {
   TlmCount region_err;
   // error status since the last clear, per kind (1 isolation, 2 region, 3 protocol)
   TlmCount err_events[4];
+  // order of the errors at the log, fed by the tests that know when their errors arrive
+  TlmErrorLog error_log;
   void clear_errors() {
     for (auto& count : err_events) count = TlmCount();
   }

@@ -244,6 +244,67 @@ void test_register_rules() {
   report("register_rules", ok);
 }
 
+// ERROR LOG TURNS
+void test_error_log_turns() {
+  TlmErrorLog log;
+  bool ok = true;
+  std::string detail;
+  auto event = [](int port, int source, uint64_t addr, uint64_t edge) {
+    TlmErrorEvent e;
+    e.port = port;
+    e.source = source;
+    e.kind = 1;
+    e.addr = addr;
+    e.edge = edge;
+    return e;
+  };
+  auto expect = [&](uint64_t addr, uint32_t status, const char* what) {
+    if (!log.held() || log.first().addr != addr || log.status() != status) {
+      ok = false;
+      detail += std::string(detail.empty() ? "" : ", ") + what;
+    }
+  };
+
+  // out of reset the read burst goes first, and the write follows one edge later
+  log.post(event(0, ERR_READ_BURST, 0x100, 10));
+  log.post(event(0, ERR_WRITE_BURST, 0x200, 10));
+  log.run_to(20);
+  expect(0x100, 0x101, "pair out of reset");
+  ok &= log.logged.size() == 2 && log.logged[1].edge == 11 && log.turn(0) == ERR_READ_LINE;
+
+  // a lone read moves the turn to the write
+  log.clear(0x107);
+  log.post(event(0, ERR_READ_BURST, 0x300, 30));
+  log.run_to(40);
+  expect(0x300, 0x1, "lone read");
+  log.clear(0x107);
+  log.post(event(0, ERR_READ_BURST, 0x400, 50));
+  log.post(event(0, ERR_WRITE_BURST, 0x500, 50));
+  log.run_to(60);
+  expect(0x500, 0x101, "pair after a lone read");
+
+  // the turn is past the read, so the write wins again; a line error waits its turn
+  log.clear(0x107);
+  log.post(event(0, ERR_READ_BURST, 0x600, 70));
+  log.post(event(0, ERR_WRITE_BURST, 0x700, 70));
+  log.post(event(0, ERR_READ_LINE, 0x800, 70));
+  log.run_to(80);
+  expect(0x700, 0x101, "pair with a line error");
+  ok &= log.logged.size() == 8 && log.logged[6].addr == 0x800 && log.logged[7].addr == 0x600 &&
+        log.logged[7].edge == 72;
+
+  // ports at one edge are taken together, lowest first, each by its own turn (port 0 is past its read)
+  log.clear(0x107);
+  log.post(event(1, ERR_WRITE_BURST, 0x900, 90));
+  log.post(event(0, ERR_WRITE_BURST, 0xA00, 90));
+  log.post(event(0, ERR_READ_BURST, 0xB00, 90));
+  log.run_to(100);
+  expect(0xA00, 0x101, "two ports");
+  ok &= log.logged.size() == 11 && log.logged[9].addr == 0x900 && log.logged[9].edge == 90 &&
+        log.logged[10].addr == 0xB00 && log.logged[10].edge == 91;
+  report("error_log_turns", ok, detail);
+}
+
 }  // namespace
 
 int main() {
@@ -254,6 +315,7 @@ int main() {
   test_prefix_only();
   test_isolation_and_regions();
   test_register_rules();
+  test_error_log_turns();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
