@@ -442,9 +442,11 @@ The first error after ERR_STATUS was last zero is held in ERR_INFO and ERR_ADDR 
 Later errors set their ERR_STATUS bit and bit 8.
 
 Each port passes its errors to the log one per cycle. Its four sources (burst errors of the read and
-write channels, revoked or region lines of each) take turns in round-robin order. Errors of
-different ports that reach the log at the same edge are taken together, and the lowest port is the
-first. ERR_STATUS, ERR_INFO, ERR_ADDR and INT_STATUS bit 0 change at that edge.
+write channels, revoked or region lines of each) take turns in round-robin order. After reset the
+turn is at the read channel's burst errors, and once a source is taken the turn passes to the source
+after it in this order. Errors of different ports that reach the log at the same edge are taken
+together, and the lowest port is the first. ERR_STATUS, ERR_INFO, ERR_ADDR and INT_STATUS bit 0
+change at that edge.
 
 * A burst error (protocol or isolation) reaches the log two edges after its burst leaves the decode
   register, unless another source of the port is ahead of it.
