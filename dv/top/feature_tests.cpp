@@ -24,6 +24,7 @@ const uint32_t kRegThermStatus = 0x210;
 const uint32_t kRegErrStatus = 0x400;
 const uint32_t kRegErrInfo = 0x404;
 const uint32_t kRegErrAddrLo = 0x408;
+const uint32_t kRegErrAddrHi = 0x40C;
 const uint32_t kRegIntEnable = 0x410;
 const uint32_t kRegIntStatus = 0x414;
 
@@ -361,6 +362,155 @@ void test_error_first_port(TopBench& tb, std::vector<std::string>& notes) {
   }
   tb.check_counters();
   notes.push_back(text(uint64_t(trials)) + " trials of errors from two or three ports in one cycle");
+}
+
+// TURNS OF ONE PORT'S ERROR SOURCES
+// A shot is one burst error on an idle channel of the port, with its address handshake the given
+// number of edges after the first handshake of its step.
+struct ErrorShot {
+  bool write;
+  int delay;
+  bool protocol;
+};
+
+std::string error_text(uint32_t info, uint64_t addr) {
+  static const char* kinds[4] = {"no", "isolation", "region", "protocol"};
+  char line[96];
+  std::snprintf(line, sizeof line, "port %u %s %s error at 0x%llx", info & 3, (info >> 4) & 1 ? "write" : "read",
+                kinds[(info >> 8) & 3], (unsigned long long)addr);
+  return line;
+}
+
+void test_error_turns(TopBench& tb, std::vector<std::string>& notes) {
+  tb.power_up();
+  Layout layout = tb.basic_layout(false);
+  tb.program(layout);
+  tb.apb_sync();
+  TlmErrorLog& log = tb.tlm.error_log;
+
+  // The first step of each port runs with the turn as reset left it. A lone error then moves the
+  // turn past its own source, so the pair after it starts with the other channel.
+  const std::vector<std::vector<ErrorShot>> steps = {
+      {{false, 0, false}, {true, 0, false}},
+      {{false, 0, false}},
+      {{false, 0, false}, {true, 0, true}},
+      {{false, 0, true}, {true, 0, false}},
+      {{true, 0, false}},
+      {{false, 0, false}, {true, 0, false}},
+      {{false, 0, true}, {true, 0, true}},
+      {{true, 0, false}, {false, 1, false}},
+      {{false, 0, false}, {true, 0, false}},
+      {{false, 0, false}, {true, 1, false}},
+      {{false, 0, false}, {true, 0, false}},
+      {{true, 0, false}},
+      {{true, 0, true}, {false, 0, false}},
+  };
+
+  int pairs_read_first = 0, pairs_write_first = 0, checked = 0;
+  for (int port : {0, kNumPorts - 1}) {
+    AxiHostAgent& host = *tb.hosts[size_t(port)];
+    host.knobs = AxiKnobs();
+    for (size_t step = 0; step < steps.size() && !tb.stalled; step++) {
+      const std::string where = "port " + text(uint64_t(port)) + " step " + text(step);
+      tb.apb_write(kRegErrStatus, 0x107);
+      tb.apb_sync();
+      log.clear(0x107);
+      tb.tlm.clear_errors();
+
+      // bursts of the step, on a granule with no extent or with a reserved burst type
+      std::vector<ErrorShot> shots = steps[step];
+      std::vector<AxiBurst> bursts;
+      for (size_t i = 0; i < shots.size(); i++) {
+        const int granule = ((step + i) % 2) ? 41 : 9;
+        AxiBurst b = incr_lines(tb.host_addr(port, shots[i].protocol ? 0 : granule, 0x100 + 4 * step + i), 1,
+                                shots[i].write ? 2 : 1);
+        if (shots[i].protocol) b.burst = AXI_RESERVED;
+        bursts.push_back(b);
+      }
+
+      // each burst is queued in the cycle its handshake is planned for
+      std::vector<uint64_t> handshake(shots.size(), ~uint64_t(0));
+      const uint64_t begin = tb.cycle;
+      size_t seen = 0;
+      while (seen < shots.size() && tb.cycle - begin < 200 && !tb.stalled) {
+        for (size_t i = 0; i < shots.size(); i++) {
+          if (tb.cycle - begin != uint64_t(shots[i].delay)) continue;
+          if (shots[i].write) {
+            host.queue_write(bursts[i], lane_beats(bursts[i], uint32_t(step)));
+          } else {
+            host.queue_read(bursts[i]);
+          }
+        }
+        const uint64_t edge = tb.cycle;
+        const size_t reads_before = host.queued_reads(), writes_before = host.queued_writes();
+        tb.step();
+        for (size_t i = 0; i < shots.size(); i++) {
+          if (handshake[i] != ~uint64_t(0) || tb.cycle - 1 - begin < uint64_t(shots[i].delay)) continue;
+          const bool taken = shots[i].write ? host.queued_writes() < writes_before : host.queued_reads() < reads_before;
+          if (taken) {
+            handshake[i] = edge;
+            seen++;
+          }
+        }
+      }
+      if (seen < shots.size()) {
+        tb.fail(where + ": an address handshake did not happen");
+        break;
+      }
+      bool as_planned = true;
+      for (size_t i = 0; i < shots.size(); i++) {
+        as_planned &= handshake[i] - handshake[0] == uint64_t(shots[i].delay - shots[0].delay);
+      }
+      if (!as_planned) tb.fail(where + ": the address handshakes did not fall on the planned edges");
+
+      // burst errors of idle channels reach the log four edges after their handshake
+      for (size_t i = 0; i < shots.size(); i++) {
+        TlmErrorEvent event;
+        event.port = port;
+        event.source = shots[i].write ? ERR_WRITE_BURST : ERR_READ_BURST;
+        event.kind = shots[i].protocol ? 3 : 1;
+        event.addr = bursts[i].addr;
+        event.edge = handshake[i] + 4;
+        log.post(event);
+      }
+      tb.drain();
+      log.run_to(tb.cycle);
+      if (!log.held() || log.pending()) {
+        tb.fail(where + ": the error log model holds no first error");
+        continue;
+      }
+      if (shots.size() == 2 && shots[0].delay == shots[1].delay) {
+        (log.first().write() ? pairs_write_first : pairs_read_first)++;
+      }
+
+      const uint32_t expected_info = log.info();
+      const uint64_t expected_addr = log.first().addr;
+      const uint32_t expected_status = log.status();
+      const uint32_t info = tb.apb_read_now(kRegErrInfo);
+      const uint32_t addr_lo = tb.apb_read_now(kRegErrAddrLo);
+      const uint32_t addr_hi = tb.apb_read_now(kRegErrAddrHi);
+      const uint32_t status = tb.apb_read_now(kRegErrStatus);
+      const uint64_t addr = uint64_t(addr_lo) | (uint64_t(addr_hi & 3) << 32);
+      if ((info & 0x313) != expected_info || addr != expected_addr) {
+        tb.fail(where + ": the log holds the " + error_text(info, addr) + ", expected the " +
+                error_text(expected_info, expected_addr) + " first");
+      }
+      if ((status & 0x107) != expected_status) {
+        tb.fail(where + ": ERR_STATUS " + text(status & 0x107) + ", expected " + text(expected_status));
+      }
+      checked++;
+    }
+  }
+
+  // The steps must show both channels winning a pair, or the check could not see a fixed priority.
+  if (pairs_read_first == 0 || pairs_write_first == 0) {
+    tb.fail("the model put the read first in " + text(uint64_t(pairs_read_first)) + " pairs and the write in " +
+            text(uint64_t(pairs_write_first)));
+  }
+  tb.check_counters();
+  notes.push_back(text(uint64_t(checked)) + " steps checked against the error log model, " +
+                  text(uint64_t(pairs_read_first)) + " same-edge pairs with the read first and " +
+                  text(uint64_t(pairs_write_first)) + " with the write first");
 }
 
 // PHY READY DROPPED UNDER TRAFFIC
@@ -1310,6 +1460,7 @@ const ExtraTestRegistration registrations[] = {
     ExtraTest{"w_ahead_exclusive", test_w_ahead_exclusive, 3, false},
     ExtraTest{"read_tracker_limit", test_read_tracker_limit, 3, false},
     ExtraTest{"error_first_port", test_error_first_port, 3, false},
+    ExtraTest{"error_turns", test_error_turns, 3, false},
     ExtraTest{"phy_ready_drop", test_phy_ready_drop, 3, false},
     ExtraTest{"reset_recovery", test_reset_recovery, 3, false},
     ExtraTest{"timing_registers", test_timing_registers, 3, false},
