@@ -400,6 +400,12 @@ with the fault in place.
      - 26
      - the layout view of ``hbc_ram_1r1w`` in each of its three forms (128 x 64 macros, 32 x 46
        macros, flops) against a reference array, with random writes and reads in the same cycles
+   * - error_turns
+     - ``dv/top`` (small)
+     - 31
+     - the first error held in the log after read and write burst errors of one port on idle
+       channels, alone, with their address handshakes at one edge and one edge apart, against the
+       round-robin turn of the error log model
 
 The layout view instantiates the ASAP7 register-file macros. The platform's Verilog model of those
 macros has other pins than their LEF and library views, so ``dv/mig/fakeregfile_model.sv`` models
@@ -428,6 +434,10 @@ Notes on the draw
 * Row 23 and row 25 run in ``dv/sched`` on top of ``hbc_pc_sched.sv`` and ``hbc_refresh.sv``,
   which were under change at this commit. Every ``make mutants`` run checks them again.
 * Row 28 falls on the same line as a row of the previous draw, with another fault.
+* Row 31 puts back a fault of the first draw, which was waived there because no bench checked
+  the order of one port's error events. With the turn fixed, the log takes a read burst error
+  ahead of a write burst error of the same edge even when the turn has passed the read channel,
+  and error_turns sees the read's address in ERR_ADDR.
 * Rows 2, 3, 4, 10, 22 and 24 are killed by the shortest top-level tests, and row 21, which cuts
   the last lane out of the stack router's pool write data, only by all_ports_all_pcs, because the
   tests on one PC use one lane.

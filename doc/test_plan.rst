@@ -149,6 +149,10 @@ test adds to these checks.
    * - error log and interrupt
      - errors_irq, protocol_errors, error_first_port, swap_region_full, auto_no_slot
      - ERR_INFO and ERR_ADDR of the first error, the lower port first, INT_STATUS bits 0 to 3 and irq
+   * - turns of one port's error sources
+     - error_turns
+     - ERR_INFO, ERR_ADDR and ERR_STATUS after read and write burst errors of port 0 and of the last
+       port, alone, at one edge and one edge apart, against the model's round-robin turn
    * - counters
      - counters and the final check of most tests
      - the model's line and error counts, REFpb and REFab on the command buses
