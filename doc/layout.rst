@@ -48,9 +48,9 @@ these ports are wires from the register block, so the pin spacing only concerns 
 
 At one-track spacing the clock pin's route can crowd the pins beside it. With
 ``CLOCK_PIN_KEEPOUT=1`` a hook before pin placement (``syn/pnr/clock_pin.tcl``) places the clock
-pin alone at the middle of the bottom edge on M5 and keeps the other pins 2 um from it. A trial
-run of the refresh tick generator to pin placement placed the pin there with the other pins
-outside the interval. No full layout has been made with it yet.
+pin alone at the middle of the bottom edge on M5 and keeps the other pins 2 um from it. The
+address map's read pipeline, which left two spacing violations at the clock pin without it, has
+none with it.
 
 A hook at the end of the flow (``syn/pnr/final_report.tcl``) writes the worst setup and hold slack
 of each corner and the count of unrouted signal nets to ``6_signoff.rpt``, and the five worst
@@ -208,7 +208,7 @@ Each unit is laid out at the size of the build named in the table.
      - one lane of the 8 per stack, 2,635 ports
    * - ``hbc_addr_map`` (read pipeline, ``PARAMS="HAS_DATA 0" FLOW_VARIANT=read``)
      - large
-     - whole, at 25% utilization with the pin settings above
+     - whole, at 25% utilization with the pin settings above and ``CLOCK_PIN_KEEPOUT=1``
      - 6,946 ports
 
 ``make pnr-report`` gives these figures for the finished layouts. Slack is in ps, area in um².
@@ -287,14 +287,14 @@ Each unit is laid out at the size of the build named in the table.
      - 0
      - 0
    * - ``hbc_addr_map`` (read)
-     - 19,054
+     - 19,063
      - 0
-     - 1,678
-     - +749.1
+     - 1,679
+     - +777.3
      - +96.5
-     - +1,372.7
-     - +45.4
-     - 2 (fails)
+     - +1,407.4
+     - +45.0
+     - 0
      - 0
 
 The PC scheduler was laid out again on the RTL of commit 990f4a2, with the open rows, the
@@ -318,10 +318,21 @@ The data lane took 66 minutes with 4 threads. Its tightest hold is at the fast c
 from the pool write register to a write-pool macro, and its worst setup path runs from the
 ``ret_grant`` input to the return data register.
 
-The address map's read pipeline meets timing at both corners but fails on two router violations.
-Both are M5 spacing at the die edge between the clock pin and the ``in_line`` pins beside it, which
-the one-track pin spacing puts too close. It took 80 minutes with 4 threads. The other units have
-not reached a finished layout:
+The address map's read pipeline was first laid out without the clock-pin keep-out. It met timing
+at both corners but left two M5 spacing violations at the die edge between the clock pin and the
+``in_line`` pins beside it, which the one-track pin spacing put too close. With
+``CLOCK_PIN_KEEPOUT=1`` it has no violation. That run took 76 minutes with 4 threads, on the RTL of
+commit 3ef194a. Its worst setup path at the slow corner runs from the ``out_ready`` input through
+the stall enable of the pipeline, which fans out to the stage-3 register.
+
+The ingress decoder (``hbc_ingress_dec``) and the exit check are inside both ingress paths. Each
+path instantiates its own decoder, and the exit check is the owner test at the end of each
+splitter, so both layouts above hold them on the current ingress RTL. What ``hbc_ingress`` adds
+around the two paths is the error-event arbiter and the count of lines in flight, a few hundred
+cells that have no layout of their own. ``hbc_ingress`` whole (about 99,000 cells and 9 macros)
+was not laid out, because one path alone took 17.7 GB in detailed routing.
+
+The other units have not reached a finished layout:
 
 .. list-table::
    :header-rows: 1
@@ -339,10 +350,13 @@ not reached a finished layout:
    * - ``hbc_migrate``
      - 7,000 ports did not fit at the default settings (3,936 places). A second run with the settings
        above has not finished.
-   * - ``hbc_ingress_dec`` and the exit check, ``hbc_stack_router``, ``hbc_drain``, ``hbc_regs``
-     - not started. The stack router and the register block are past 40,000 cells and would be laid
-       out at a reduced size or as sub-blocks. The drain takes the 512-bit read data of every lane
-       of both stacks, so it needs the pin settings above or more.
+   * - ``hbc_stack_router``, ``hbc_drain``, ``hbc_regs``
+     - not started. ``make synth`` maps the stack router to 70,473 cells and the register block to
+       70,853 in the large build, and ``syn/synth_unit.sh`` maps them to 35,600 and 54,543 in the
+       small build, so the router would be laid out at the small build's 16 PCs and the register
+       block needs sub-blocks, since its tables stay the same size in both builds. The drain
+       (38,075 cells) takes the 512-bit read data of every lane of both stacks, 11,130 ports, so
+       it needs the pin settings above.
 
 
 The ingress read path took 2 hours 21 minutes with 5 threads on a machine that was running other
