@@ -185,50 +185,117 @@ judge() {
 }
 
 # EQUIVALENCE
-# The mutated module is checked against the original with eqy, from the small build's file list.
-# An out-of-range select reads undefined bits rather than failing the read, so that a mutant whose
-# extra bits are cut off again by the assignment can be proved.
-write_eqy() {
-  local dir=$1 module=$2 sources=$3 resized=$4 name
-  cat <<EOF
-[gold]
-read_slang -Wno-range-oob --top $module $(for f in $sources; do echo -n "$root/$f "; done)
-prep -top $module
+# An equivalent row is proved in the small and the large build, and never simulated. A row whose
+# note names a miter under mutants/ is proved in context by that miter with SymbiYosys. Every
+# other row is proved alone, by the equivalence passes of Yosys on the mutated module.
+equiv_builds="small large"
 
-[gate]
-read_slang -Wno-range-oob --top $module $(for f in $sources; do echo -n "$dir/$f "; done)
-prep -top $module
-
-EOF
-  if [ -n "$resized" ]; then
-    echo "[match $module]"
-    for name in $resized; do echo "gold-nomatch $name"; done
-    echo
-  fi
-  cat <<EOF
-[strategy sat]
-use sat
-depth 10
-EOF
+# The original and the mutated module are flattened and matched by net name. equiv_induct finds a
+# difference fastest, so it runs first. equiv_simple then proves every matched net again from any
+# common state of the registers, which the induction does not cover on its own. Both model
+# undefined bits, so an out-of-range select that -Wno-range-oob reads as undefined bits passes only
+# where the assignment cuts those bits off again.
+write_equiv() {
+  local dir=$1 module=$2 sources=$3 side base
+  for side in gold gate; do
+    base=$root
+    [ "$side" = gate ] && base=$dir
+    echo "read_slang -Wno-range-oob --top $module $(for f in $sources; do echo -n "$base/$f "; done)"
+    echo "prep -flatten -top $module"
+    echo "memory_map"
+    echo "async2sync"
+    echo "rename $module $side"
+    echo "design -stash $side"
+  done
+  cat <<END
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_struct -icells
+design -save matched
+equiv_induct -undef -seq 1
+equiv_status -assert
+design -load matched
+equiv_simple -undef
+equiv_status -assert
+END
 }
 
-# A net that has another width in the mutant (inside an instance whose parameter the mutant
-# changes, for example) is left out of the name match, because its bits no longer line up.
-run_eqy() {
-  local dir=$1 location=$2
-  local file=${location%%:*} module sources resized
+run_equiv() {
+  local dir=$1 module=$2 build=$3 work=$1/equiv/$3 sources
+  sources=$(grep '\.sv$' "$root/rtl/hbc_$build.f")
+  mkdir -p "$work"
+  write_equiv "$dir" "$module" "$sources" >"$work/equiv.ys"
+  (cd "$work" && timeout "$build_limit" yosys -q -l equiv.log equiv.ys >yosys.out 2>&1) &&
+    [ "$(grep -c 'Equivalence successfully proven!' "$work/equiv.log")" -eq 2 ]
+}
+
+# The miter reads both versions of the module under the names <module>_gold and <module>_gate,
+# next to the unchanged files of the build, and proves its assertions by k-induction.
+write_miter() {
+  local module=$1 harness=$2 sources=$3 top f
+  top=$(basename "$harness" .sv)
+  cat <<END
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -Wno-range-oob --top $top $(for f in $sources; do echo -n "$(basename "$f") "; done)${module}_gold.sv ${module}_gate.sv $top.sv
+prep -top $top
+
+[files]
+END
+  for f in $sources; do echo "$root/$f"; done
+  echo "${module}_gold.sv"
+  echo "${module}_gate.sv"
+  echo "$harness"
+}
+
+run_miter() {
+  local dir=$1 file=$2 harness=$3 build=$4 work=$1/miter/$4 module sources side base
   module=$(basename "$file" .sv)
-  sources=$(grep '\.sv$' "$root/rtl/hbc_small.f")
-  mkdir -p "$dir/eqy"
-  write_eqy "$dir" "$module" "$sources" "" >"$dir/eqy/check.eqy"
-  (cd "$dir/eqy" && timeout "$build_limit" eqy -f -m check.eqy >setup.log 2>&1) || return 1
-  resized=$(awk '$3 ~ /^w=/ {
-      key = $1 " " $2
-      if (FILENAME ~ /gold/) gold[key] = $3
-      else if (key in gold && gold[key] != $3) print $2
-    }' "$dir/eqy/check/gold.ids" "$dir/eqy/check/gate_recoded.ids" | sort -u)
-  write_eqy "$dir" "$module" "$sources" "$resized" >"$dir/eqy/check.eqy"
-  (cd "$dir/eqy" && timeout "$build_limit" eqy -f check.eqy >eqy.log 2>&1)
+  sources=$(grep '\.sv$' "$root/rtl/hbc_$build.f" | grep -vxF "$file")
+  mkdir -p "$work"
+  for side in gold gate; do
+    base=$root
+    [ "$side" = gate ] && base=$dir
+    sed "s/^module $module\$/module ${module}_$side/" "$base/$file" >"$work/${module}_$side.sv"
+    [ "$(grep -c "^module ${module}_$side\$" "$work/${module}_$side.sv")" -eq 1 ] || return 1
+  done
+  write_miter "$module" "$harness" "$sources" >"$work/miter.sby"
+  (cd "$work" && timeout "$build_limit" sby -f miter.sby >sby.log 2>&1) &&
+    grep -q 'DONE (PASS, rc=0)' "$work/sby.log"
+}
+
+# Prints the verdict of one equivalent row.
+prove_row() {
+  local dir=$1 location=$2 note=$3 file=${2%%:*} harness build
+  harness=$(grep -oE 'mutants/[a-z0-9_]+_miter\.sv' <<<"$note" | head -n 1)
+  if [ -n "$harness" ] && [ ! -f "$root/$harness" ]; then
+    printf 'error\tmiter\tno file %s\n' "$harness"
+    return
+  fi
+  for build in $equiv_builds; do
+    if [ -n "$harness" ]; then
+      if ! run_miter "$dir" "$file" "$root/$harness" "$build"; then
+        printf 'error\tmiter\tno proof in the %s build, see %s\n' "$build" "$dir/miter/$build/sby.log"
+        return
+      fi
+    elif ! run_equiv "$dir" "$(basename "$file" .sv)" "$build"; then
+      printf 'error\tequiv\tno proof in the %s build, see %s\n' "$build" "$dir/equiv/$build/equiv.log"
+      return
+    fi
+  done
+  if [ -n "$harness" ]; then
+    printf 'equivalent\tmiter\tproved equal in context by %s, %s builds\n' "$harness" "${equiv_builds// / and }"
+  else
+    printf 'equivalent\tequiv\tproved equal alone, %s builds\n' "${equiv_builds// / and }"
+  fi
 }
 
 # ONE JOB
@@ -257,11 +324,7 @@ job() {
       return
     fi
     if [[ "$recorded" == equivalent* ]]; then
-      if run_eqy "$dir" "$location"; then
-        printf 'equivalent\teqy\tproved equal to the original\n' >"$result"
-      else
-        printf 'error\teqy\tno proof, see %s\n' "$dir/eqy/eqy.log" >"$result"
-      fi
+      prove_row "$dir" "$location" "$note" >"$result"
       return
     fi
   fi
