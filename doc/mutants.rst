@@ -22,8 +22,8 @@ once on an unmutated copy of its bench and must pass.
 * ``MUTANTS="3 17"`` runs only those rows.
 * ``MUTANT_BUILD_LIMIT`` and ``MUTANT_TEST_LIMIT`` set the wall-clock limits of one build or proof
   and of one test run (1,800 s and 900 s).
-* Every mutant leaves ``build.log``, ``test.log`` (or ``eqy/eqy.log``) and a one-line ``result`` in
-  its folder.
+* Every mutant leaves ``build.log``, ``test.log`` (or ``equiv/<build>/equiv.log`` or
+  ``miter/<build>/sby.log`` for a proof) and a one-line ``result`` in its folder.
 
 The run prints one PASS or FAIL line per unmutated test and per mutant, a count of killed, proved
 and waived rows, and closes with ``N passed, N failed``. It exits non-zero when any line fails.
@@ -43,8 +43,12 @@ Verdicts
        request past its bound)
    * - killed (mismatch)
      - the named test failed on a data or model check
-   * - equivalent (eqy)
-     - eqy proved the mutated module equal to the original
+   * - equivalent (equiv)
+     - the equivalence passes of Yosys proved the mutated module equal to the original, alone, in
+       both builds
+   * - equivalent (miter)
+     - the miter named in the note proved the mutated module equal to the original in the
+       context the miter states, in both builds
    * - survived
      - the named test passed with the mutant in place
    * - error
@@ -52,7 +56,7 @@ Verdicts
        crashed, or the test ran past its wall-clock limit
 
 A build error or a time-out is never a kill. A row passes when its result column says killed and
-the run kills it, says equivalent and eqy proves it, or says waived and it survives. Every other
+the run kills it, says equivalent and the proof passes, or says waived and it survives. Every other
 outcome fails the run, so a survivor fails until it gets a new test, a proof or a waiver, and a
 row that can no longer be applied or built fails as well. The table itself is checked first. It
 must hold 30 rows, 15 of them control, every location must name an RTL file, and every waived or
@@ -62,17 +66,42 @@ table with fewer rows (at most 30, and at most 15 of each class) and says so in 
 line. It is meant only for the time while rows are drawn, and neither CI nor ``make mutants``
 sets it.
 
-For an equivalent row the run does not simulate. It reads the original and the mutated file with
-the small build's packages into eqy (``read_slang``, then ``prep``) and proves every partition with
-the ``sat`` strategy at depth 10. The proof is made at the module's default parameters. Two
-settings are needed for the mutants below.
+Proving equivalent rows
+-----------------------
 
-* An out-of-range select is read as undefined bits (``-Wno-range-oob``) instead of failing the
-  read. Where the assignment cuts those bits off again, the proof still holds, and where it does
-  not, the proof fails.
-* A net that has another width in the mutant is left out of the name match (``gold-nomatch``),
-  because its bits no longer line up. The run finds these nets from a first eqy pass that only
-  reads both sides.
+For an equivalent row the run does not simulate. It proves the mutated module equal to the
+original in the small and in the large build, each time with that build's file list, and the row
+passes only when both proofs pass. There are two methods, and the note of the row selects one.
+
+* A row whose fault is invisible at the ports of its module is proved alone, with the equivalence
+  passes of Yosys. Both versions are read (``read_slang``, ``prep -flatten``, ``async2sync``) and
+  their nets are matched by name (``equiv_make``, then ``equiv_struct -icells``).
+  ``equiv_induct -seq 1`` shows that no matched net can differ in the cycle after one in which
+  all of them agree, and ``equiv_simple`` then proves every matched net equal for any common value
+  of the registers. Started in the same state, the two versions therefore agree on every output
+  and every register in every cycle. The induction runs first because it finds a difference within
+  about three minutes, where ``equiv_simple`` alone took more than seven minutes to fail on
+  ``hbc_regs``.
+* A row whose fault is invisible only in the block names its miter in the note
+  (``mutants/<module>_miter.sv``). The run reads the original and the mutated file under the names
+  ``<module>_gold`` and ``<module>_gate``, next to the other files of the build, and SymbiYosys
+  proves every assertion of the miter by k-induction at depth 6 (``smtbmc bitwuzla``). The miter
+  drives both versions from the same free inputs, states as an assumption what the rest of the
+  block guarantees, and asserts that their outputs are equal. Its induction lemmas relate the
+  registers of the two versions, so the induction closes. The assumption is not proved by the
+  miter, so the row's note names the assertions that check it in simulation.
+
+Both methods model undefined bits. An out-of-range select is read as undefined bits
+(``-Wno-range-oob``) instead of failing the read, so the proof passes where the assignment cuts
+those bits off again and fails where such a bit reaches a register or an output. A net that has
+another width in the mutant is not matched by name, and its logic is proved as part of the nets
+around it.
+
+The run used eqy before. eqy cut ``hbc_regs`` into 8,549 partitions, nearly one per register
+bit. Partitioning took 7 minutes and eqy did it twice, once to find the nets of another width,
+and the 2,920 partitions it proved in the next 7.6 minutes put the rest at about 22 minutes, so
+one proof needed about 36 minutes on one core against a limit of 30. The equivalence passes prove
+the same module in 64 to 95 s per build.
 
 Drawing the lines
 -----------------
@@ -431,6 +460,72 @@ Notes on the draw
 * Rows 2, 3, 4, 10, 22 and 24 are killed by the shortest top-level tests, and row 21, which cuts
   the last lane out of the stack router's pool write data, only by all_ports_all_pcs, because the
   tests on one PC use one lane.
+
+Restored rows
+-------------
+
+Rows above 30 put back faults of the first draw (commit 1853707). They are not among the 30 drawn
+rows, and their note begins with ``restored`` and the row's number in that draw. Rows 32 to 34 are
+equivalent. ``MUTANTS="32 33 34" JOBS=2 bash mutants/run.sh`` proved all three in 258 s of wall
+time (3 passed, 0 failed).
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - why it is equivalent
+     - proof
+     - small, large
+   * - 32
+     - the address map takes the chosen entry's stack when ``NUM_STACKS >= 1`` instead of
+       ``> 1``
+     - both conditions hold in the large build, and in the one-stack small build every entry
+       the register block stores has stack 0
+     - in context, ``mutants/hbc_addr_map_miter.sv``
+     - 55 s, 47 s
+   * - 33
+     - the slot of a TABLE or STAGING write is taken from ``apb_pwdata[SLOT_W+1:0]``
+     - the slot field has SLOT_W (7) bits, so bits 7 and 8 are cut off again
+     - alone
+     - 68 s, 95 s
+   * - 34
+     - REGION_BASE is taken from ``apb_pwdata[DEV_LINE_W+1:0]``
+     - the base has DEV_LINE_W bits (27 small, 29 large), so the top two bits are cut off
+       again, and the select ends at bit 28 or 30, inside the 32 bits of PWDATA
+     - alone
+     - 64 s, 90 s
+
+The eqy proof of the address map alone found row 32 not equal, because the map's inputs allow an
+entry with stack 1 in the small build. The miter holds an original and a mutated copy of each of
+the three kinds of map in the block: the host read pipeline, which carries no line, the host write
+pipeline and the migration pipeline. Every input is free in every cycle, the migration state and
+the region configuration included, and reset is asserted in the first cycle and free after it.
+The one assumption is that every entry of ``cfg_cur_table`` and ``cfg_stage_table`` has a stack
+below NUM_STACKS. The miter asserts that ``in_ready``, ``out_valid``, ``err_valid``, ``err_tag``
+and ``epoch_busy`` are equal in every cycle, and that ``out_req`` and ``out_line`` are equal while
+``out_valid`` is set. Those two have no reset and hold power-up values in both versions until the
+first request.
+
+* Proved, unbounded: with such tables, the original and the mutated map give equal outputs in
+  every cycle, for each kind of map and in both builds.
+* Checked in simulation only: that the tables of the block hold no other entry. They reach every
+  map straight from the register block. ``a_table_stack`` and ``a_stage_stack`` in
+  ``hbc_regs_chk`` assert in every cycle that each stored entry's stack is below NUM_STACKS, and
+  ``a_entry_stack`` in ``hbc_rebalancer_chk`` asserts it of every rebalancer write. They run in
+  every test of the register bench and every RTL test of the top-level benches.
+* The register block refuses a stack beyond the build with a check made in the setup phase, so
+  the rule also rests on the APB requirement that PWDATA holds from the setup to the access
+  phase. ``a_access_after_setup`` checks this for PADDR and PWRITE, not for PWDATA.
+
+Without the assumption the miter fails, first on the lemma that a looked-up entry names a stack
+of the build (step 3), and with the lemmas taken out on ``out_valid`` and ``epoch_busy`` (step 5).
+Both methods were also run on a copy with faults that are not equivalent: row 33 with
+``apb_pwdata[SLOT_W:1]``, row 34 with the base ORed with the out-of-range bits
+``apb_pwdata[33:32]``, and row 32 with a constant stack of 1. All three failed in the small build
+(0 passed, 3 failed). The induction left the shifted PWDATA bits and the two undefined bits
+unproven, and the base case of the miter found the mutated map placing a request on stack 1 at
+step 4.
 
 Previous draw
 -------------
