@@ -60,7 +60,7 @@ the layout flow in `doc/layout.rst`.
 ## How to run
 
 The test command is `make test`. CI runs `bash .ci/run`, which installs make, g++, python3, perl
-and ccache, fails if Verilator, slang, Yosys, eqy, SymbiYosys or their solvers are missing, and runs
+and ccache, fails if Verilator, slang, Yosys, SymbiYosys or their solvers are missing, and runs
 `make lint elab test coverage formal mutants`. The synthesis, layout and gate-level targets also need
 `FLOW_HOME` to point at the OpenROAD flow scripts with the ASAP7 platform.
 
