@@ -449,7 +449,10 @@ Notes on the draw
   ``id_q`` is gated by the entry's valid bit, ``valid_q`` clears at reset, and an entry's ID is
   written when it is allocated, so no simulation can see the fault. The eqy proof of
   ``hbc_ingress_rd`` did not finish its ``free_next`` partition in 11 minutes, so the row is not
-  claimed as equivalent.
+  claimed as equivalent. The equivalence passes did not get through ``equiv_struct`` on that
+  module in 10 minutes either, with ``id_q`` left out of the match. A proof by matched registers
+  would also need a lemma that an entry's ID is equal in both versions while the entry is valid,
+  because the two reset values differ.
 * Row 14 survived every rebalancer test in the small build, whose one stack leaves the walk
   nothing to move. In the large build in_turn kills it.
 * Row 25 passed the two shortest scheduler tests of the ICG build. The fault clears the per-bank
@@ -467,7 +470,8 @@ Restored rows
 Rows above 30 put back faults of the first draw (commit 1853707). They are not among the 30 drawn
 rows, and their note begins with ``restored`` and the row's number in that draw. Rows 32 to 34 are
 equivalent. ``MUTANTS="32 33 34" JOBS=2 bash mutants/run.sh`` proved all three in 258 s of wall
-time (3 passed, 0 failed).
+time (3 passed, 0 failed), and in 269 s on a second run. The proof times below are those of the
+first run.
 
 .. list-table::
    :header-rows: 1
@@ -524,8 +528,8 @@ Both methods were also run on a copy with faults that are not equivalent: row 33
 ``apb_pwdata[SLOT_W:1]``, row 34 with the base ORed with the out-of-range bits
 ``apb_pwdata[33:32]``, and row 32 with a constant stack of 1. All three failed in the small build
 (0 passed, 3 failed). The induction left the shifted PWDATA bits and the two undefined bits
-unproven, and the base case of the miter found the mutated map placing a request on stack 1 at
-step 4.
+unproven, and the base case of the miter found the stage 4 registers of the two maps apart at
+step 4, where the mutated map places a request on stack 1.
 
 Previous draw
 -------------
