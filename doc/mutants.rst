@@ -1,8 +1,9 @@
 Mutation testing
 ================
 
-``make mutants`` plants 30 faults in the RTL, one line each, and checks that the testbenches catch
-every one of them. The faults are deliberate test bugs. Each one is applied to a copy of ``rtl/``
+``make mutants`` plants 34 faults in the RTL, one line each, and checks that the testbenches catch
+every one of them. Thirty were drawn from the RTL and four are faults of an earlier draw put back
+in the table (Restored rows below). The faults are deliberate test bugs. Each one is applied to a copy of ``rtl/``
 under ``build/mutants/<id>/rtl`` and never to the product, which has no define or switch for them.
 
 Each mutant is built into the smallest bench that covers its line and run against one named test.
@@ -58,9 +59,11 @@ Verdicts
 A build error or a time-out is never a kill. A row passes when its result column says killed and
 the run kills it, says equivalent and the proof passes, or says waived and it survives. Every other
 outcome fails the run, so a survivor fails until it gets a new test, a proof or a waiver, and a
-row that can no longer be applied or built fails as well. The table itself is checked first. It
-must hold 30 rows, 15 of them control, every location must name an RTL file, and every waived or
-equivalent row must give its reason in the note column. At most two rows may be waived. Lines of
+row that can no longer be applied or built fails as well. The table itself is checked first. Rows
+1 to 30 are the draw and must be 30 rows, 15 of them control. A row above 30 must be a restored
+row, whose note begins with ``restored``. Every location must name an RTL file, and every waived or
+equivalent row must give its reason in the note column. At most two rows of the whole table may be
+waived. Lines of
 the table that begin with ``#`` record the draw and are not rows. ``MUTANT_PARTIAL=1`` accepts a
 table with fewer rows (at most 30, and at most 15 of each class) and says so in the run's first
 line. It is meant only for the time while rows are drawn, and neither CI nor ``make mutants``
@@ -390,8 +393,8 @@ Results
    :delim: tab
    :header-rows: 2
 
-Of the 30 rows, 29 are killed and 1 is waived. Four of the kills need tests that were added for
-this draw. ``MUTANT_PARTIAL=1 make mutants JOBS=2`` passed on the first 26 rows with 45 passed and
+Of the 34 rows, 30 are killed, 3 are proved equivalent and 1 is waived. Of the 30 drawn rows, 29
+are killed and 1 is waived, and four of the kills need tests that were added for this draw. ``MUTANT_PARTIAL=1 make mutants JOBS=2`` passed on the first 26 rows with 45 passed and
 0 failed (the 19 unmutated named tests and the 26 rows) while row 7 was still waived. Row 7 and
 its test were then run alone with ``MUTANTS=7``, and rows 27 to 30 with ``MUTANTS="27 28 29 30"``.
 Row 29 was first named with sched_refpb_pacing, which passed with the fault in place because it
@@ -541,13 +544,32 @@ Both methods were also run on a copy with faults that are not equivalent: row 33
 unproven, and the base case of the miter found the stage 4 registers of the two maps apart at
 step 4, where the mutated map places a request on stack 1.
 
-Previous draw
+Earlier draws
 -------------
 
-The table before this one was drawn on the RTL of commit 2d55762 across all files at once, with
-``shuf --random-source=<(yes 7331)``. That stream repeats every five bytes, so the draw was far
-from uniform, and no row fell in the scheduler, its refresh slice or the derived timing block. The
-tests it added (sched_max_spacing, map_large_region and region_stacks) stay in the suite.
+The table has been drawn three times, and each draw replaced the rows of the one before.
+
+* The first table (commit 1853707) was drawn from the RTL of the first CI merge with
+  ``shuf --random-source=<(yes 7331)`` over the lines of every file at once, and walked from the
+  top with class rules fixed before the draw. Four of its rows were left open: row 19 (the error
+  arbiter's advance inverted) was waived because no bench checked the order of one port's error
+  events, row 20 (``NUM_STACKS > 1`` made ``>=`` in the address map) was claimed equivalent but eqy
+  found the map alone not equal, and rows 23 and 29 (part-selects of the register block widened)
+  were claimed equivalent but their eqy proofs never finished.
+* The second table (commit f4b0a31) was drawn again with the same command on the RTL after the
+  scheduler redesign (commit 2d55762). It replaced every row, so the four open rows of the first
+  table left the table neither killed nor proved. That stream repeats every five bytes, so this
+  draw was far from uniform, and no row fell in the scheduler, its refresh slice or the derived
+  timing block. The tests it added (sched_max_spacing, map_large_region and region_stacks) stay in
+  the suite.
+* The present table (commit 1527666) was drawn by file with the AES-CTR stream above on the RTL of
+  commit f047552, and its four scheduler rows on the RTL of commit 990f4a2.
+
+No row of the present table was drawn again or rewritten after it was run. The four open rows of
+the first table are back as rows 31 to 34, each with its original fault. Every one of their lines
+still reads as it did, at the same line (rows 31 and 32) or a few lines further down (rows 33
+and 34, from lines 286 and 479 of ``hbc_regs.sv``). Row 31 is now killed by a new test, and rows
+32 to 34 are proved equivalent.
 
 Cost
 ----
