@@ -58,6 +58,12 @@ module hbc_regs_chk
       apb_pwrite
   ));
 
+  // The stack and slot checks of a table write are made on the setup phase's PWDATA.
+  a_pwdata_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && apb_pwrite |-> $stable(
+      apb_pwdata
+  ));
+
   a_slverr_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_access);
 
