@@ -1,8 +1,9 @@
 Mutation testing
 ================
 
-``make mutants`` plants 30 faults in the RTL, one line each, and checks that the testbenches catch
-every one of them. The faults are deliberate test bugs. Each one is applied to a copy of ``rtl/``
+``make mutants`` plants 34 faults in the RTL, one line each, and checks that the testbenches catch
+every one of them. Thirty were drawn from the RTL and four are faults of an earlier draw put back
+in the table (Restored rows below). The faults are deliberate test bugs. Each one is applied to a copy of ``rtl/``
 under ``build/mutants/<id>/rtl`` and never to the product, which has no define or switch for them.
 
 Each mutant is built into the smallest bench that covers its line and run against one named test.
@@ -22,8 +23,8 @@ once on an unmutated copy of its bench and must pass.
 * ``MUTANTS="3 17"`` runs only those rows.
 * ``MUTANT_BUILD_LIMIT`` and ``MUTANT_TEST_LIMIT`` set the wall-clock limits of one build or proof
   and of one test run (1,800 s and 900 s).
-* Every mutant leaves ``build.log``, ``test.log`` (or ``eqy/eqy.log``) and a one-line ``result`` in
-  its folder.
+* Every mutant leaves ``build.log``, ``test.log`` (or ``equiv/<build>/equiv.log`` or
+  ``miter/<build>/sby.log`` for a proof) and a one-line ``result`` in its folder.
 
 The run prints one PASS or FAIL line per unmutated test and per mutant, a count of killed, proved
 and waived rows, and closes with ``N passed, N failed``. It exits non-zero when any line fails.
@@ -43,8 +44,12 @@ Verdicts
        request past its bound)
    * - killed (mismatch)
      - the named test failed on a data or model check
-   * - equivalent (eqy)
-     - eqy proved the mutated module equal to the original
+   * - equivalent (equiv)
+     - the equivalence passes of Yosys proved the mutated module equal to the original, alone, in
+       both builds
+   * - equivalent (miter)
+     - the miter named in the note proved the mutated module equal to the original in the
+       context the miter states, in both builds
    * - survived
      - the named test passed with the mutant in place
    * - error
@@ -52,27 +57,54 @@ Verdicts
        crashed, or the test ran past its wall-clock limit
 
 A build error or a time-out is never a kill. A row passes when its result column says killed and
-the run kills it, says equivalent and eqy proves it, or says waived and it survives. Every other
+the run kills it, says equivalent and the proof passes, or says waived and it survives. Every other
 outcome fails the run, so a survivor fails until it gets a new test, a proof or a waiver, and a
-row that can no longer be applied or built fails as well. The table itself is checked first. It
-must hold 30 rows, 15 of them control, every location must name an RTL file, and every waived or
-equivalent row must give its reason in the note column. At most two rows may be waived. Lines of
+row that can no longer be applied or built fails as well. The table itself is checked first. Rows
+1 to 30 are the draw and must be 30 rows, 15 of them control. A row above 30 must be a restored
+row, whose note begins with ``restored``. Every location must name an RTL file, and every waived or
+equivalent row must give its reason in the note column. At most two rows of the whole table may be
+waived. Lines of
 the table that begin with ``#`` record the draw and are not rows. ``MUTANT_PARTIAL=1`` accepts a
 table with fewer rows (at most 30, and at most 15 of each class) and says so in the run's first
 line. It is meant only for the time while rows are drawn, and neither CI nor ``make mutants``
 sets it.
 
-For an equivalent row the run does not simulate. It reads the original and the mutated file with
-the small build's packages into eqy (``read_slang``, then ``prep``) and proves every partition with
-the ``sat`` strategy at depth 10. The proof is made at the module's default parameters. Two
-settings are needed for the mutants below.
+Proving equivalent rows
+-----------------------
 
-* An out-of-range select is read as undefined bits (``-Wno-range-oob``) instead of failing the
-  read. Where the assignment cuts those bits off again, the proof still holds, and where it does
-  not, the proof fails.
-* A net that has another width in the mutant is left out of the name match (``gold-nomatch``),
-  because its bits no longer line up. The run finds these nets from a first eqy pass that only
-  reads both sides.
+For an equivalent row the run does not simulate. It proves the mutated module equal to the
+original in the small and in the large build, each time with that build's file list, and the row
+passes only when both proofs pass. There are two methods, and the note of the row selects one.
+
+* A row whose fault is invisible at the ports of its module is proved alone, with the equivalence
+  passes of Yosys. Both versions are read (``read_slang``, ``prep -flatten``, ``async2sync``) and
+  their nets are matched by name (``equiv_make``, then ``equiv_struct -icells``).
+  ``equiv_induct -seq 1`` shows that no matched net can differ in the cycle after one in which
+  all of them agree, and ``equiv_simple`` then proves every matched net equal for any common value
+  of the registers. Started in the same state, the two versions therefore agree on every output
+  and every register in every cycle. The induction runs first because it finds a difference within
+  about three minutes, where ``equiv_simple`` alone took more than seven minutes to fail on
+  ``hbc_regs``.
+* A row whose fault is invisible only in the block names its miter in the note
+  (``mutants/<module>_miter.sv``). The run reads the original and the mutated file under the names
+  ``<module>_gold`` and ``<module>_gate``, next to the other files of the build, and SymbiYosys
+  proves every assertion of the miter by k-induction at depth 6 (``smtbmc bitwuzla``). The miter
+  drives both versions from the same free inputs, states as an assumption what the rest of the
+  block guarantees, and asserts that their outputs are equal. Its induction lemmas relate the
+  registers of the two versions, so the induction closes. The assumption is not proved by the
+  miter, so the row's note names the assertions that check it in simulation.
+
+Both methods model undefined bits. An out-of-range select is read as undefined bits
+(``-Wno-range-oob``) instead of failing the read, so the proof passes where the assignment cuts
+those bits off again and fails where such a bit reaches a register or an output. A net that has
+another width in the mutant is not matched by name, and its logic is proved as part of the nets
+around it.
+
+The run used eqy before. eqy cut ``hbc_regs`` into 8,549 partitions, nearly one per register
+bit. Partitioning took 7 minutes and eqy did it twice, once to find the nets of another width,
+and the 2,920 partitions it proved in the next 7.6 minutes put the rest at about 22 minutes, so
+one proof needed about 36 minutes on one core against a limit of 30. The equivalence passes prove
+the same module in 64 to 95 s per build.
 
 Drawing the lines
 -----------------
@@ -361,8 +393,8 @@ Results
    :delim: tab
    :header-rows: 2
 
-Of the 30 rows, 29 are killed and 1 is waived. Four of the kills need tests that were added for
-this draw. ``MUTANT_PARTIAL=1 make mutants JOBS=2`` passed on the first 26 rows with 45 passed and
+Of the 34 rows, 30 are killed, 3 are proved equivalent and 1 is waived. Of the 30 drawn rows, 29
+are killed and 1 is waived, and four of the kills need tests that were added for this draw. ``MUTANT_PARTIAL=1 make mutants JOBS=2`` passed on the first 26 rows with 45 passed and
 0 failed (the 19 unmutated named tests and the 26 rows) while row 7 was still waived. Row 7 and
 its test were then run alone with ``MUTANTS=7``, and rows 27 to 30 with ``MUTANTS="27 28 29 30"``.
 Row 29 was first named with sched_refpb_pacing, which passed with the fault in place because it
@@ -400,6 +432,12 @@ with the fault in place.
      - 26
      - the layout view of ``hbc_ram_1r1w`` in each of its three forms (128 x 64 macros, 32 x 46
        macros, flops) against a reference array, with random writes and reads in the same cycles
+   * - error_turns
+     - ``dv/top`` (small)
+     - 31
+     - the first error held in the log after read and write burst errors of one port on idle
+       channels, alone, with their address handshakes at one edge and one edge apart, against the
+       round-robin turn of the error log model
 
 The layout view instantiates the ASAP7 register-file macros. The platform's Verilog model of those
 macros has other pins than their LEF and library views, so ``dv/mig/fakeregfile_model.sv`` models
@@ -420,7 +458,10 @@ Notes on the draw
   ``id_q`` is gated by the entry's valid bit, ``valid_q`` clears at reset, and an entry's ID is
   written when it is allocated, so no simulation can see the fault. The eqy proof of
   ``hbc_ingress_rd`` did not finish its ``free_next`` partition in 11 minutes, so the row is not
-  claimed as equivalent.
+  claimed as equivalent. The equivalence passes did not get through ``equiv_struct`` on that
+  module in 10 minutes either, with ``id_q`` left out of the match. A proof by matched registers
+  would also need a lemma that an entry's ID is equal in both versions while the entry is valid,
+  because the two reset values differ.
 * Row 14 survived every rebalancer test in the small build, whose one stack leaves the walk
   nothing to move. In the large build in_turn kills it.
 * Row 25 passed the two shortest scheduler tests of the ICG build. The fault clears the per-bank
@@ -428,17 +469,107 @@ Notes on the draw
 * Row 23 and row 25 run in ``dv/sched`` on top of ``hbc_pc_sched.sv`` and ``hbc_refresh.sv``,
   which were under change at this commit. Every ``make mutants`` run checks them again.
 * Row 28 falls on the same line as a row of the previous draw, with another fault.
+* Row 31 puts back a fault of the first draw, which was waived there because no bench checked
+  the order of one port's error events. With the turn fixed, the log takes a read burst error
+  ahead of a write burst error of the same edge even when the turn has passed the read channel,
+  and error_turns sees the read's address in ERR_ADDR.
 * Rows 2, 3, 4, 10, 22 and 24 are killed by the shortest top-level tests, and row 21, which cuts
   the last lane out of the stack router's pool write data, only by all_ports_all_pcs, because the
   tests on one PC use one lane.
 
-Previous draw
+Restored rows
 -------------
 
-The table before this one was drawn on the RTL of commit 2d55762 across all files at once, with
-``shuf --random-source=<(yes 7331)``. That stream repeats every five bytes, so the draw was far
-from uniform, and no row fell in the scheduler, its refresh slice or the derived timing block. The
-tests it added (sched_max_spacing, map_large_region and region_stacks) stay in the suite.
+Rows above 30 put back faults of the first draw (commit 1853707). They are not among the 30 drawn
+rows, and their note begins with ``restored`` and the row's number in that draw. Rows 32 to 34 are
+equivalent. ``MUTANTS="32 33 34" JOBS=2 bash mutants/run.sh`` proved all three in 258 s of wall
+time (3 passed, 0 failed), and in 269 s on a second run. The proof times below are those of the
+first run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - why it is equivalent
+     - proof
+     - small, large
+   * - 32
+     - the address map takes the chosen entry's stack when ``NUM_STACKS >= 1`` instead of
+       ``> 1``
+     - both conditions hold in the large build, and in the one-stack small build every entry
+       the register block stores has stack 0
+     - in context, ``mutants/hbc_addr_map_miter.sv``
+     - 55 s, 47 s
+   * - 33
+     - the slot of a TABLE or STAGING write is taken from ``apb_pwdata[SLOT_W+1:0]``
+     - the slot field has SLOT_W (7) bits, so bits 7 and 8 are cut off again
+     - alone
+     - 68 s, 95 s
+   * - 34
+     - REGION_BASE is taken from ``apb_pwdata[DEV_LINE_W+1:0]``
+     - the base has DEV_LINE_W bits (27 small, 29 large), so the top two bits are cut off
+       again, and the select ends at bit 28 or 30, inside the 32 bits of PWDATA
+     - alone
+     - 64 s, 90 s
+
+The eqy proof of the address map alone found row 32 not equal, because the map's inputs allow an
+entry with stack 1 in the small build. The miter holds an original and a mutated copy of each of
+the three kinds of map in the block: the host read pipeline, which carries no line, the host write
+pipeline and the migration pipeline. Every input is free in every cycle, the migration state and
+the region configuration included, and reset is asserted in the first cycle and free after it.
+The one assumption is that every entry of ``cfg_cur_table`` and ``cfg_stage_table`` has a stack
+below NUM_STACKS. The miter asserts that ``in_ready``, ``out_valid``, ``err_valid``, ``err_tag``
+and ``epoch_busy`` are equal in every cycle, and that ``out_req`` and ``out_line`` are equal while
+``out_valid`` is set. Those two have no reset and hold power-up values in both versions until the
+first request.
+
+* Proved, unbounded: with such tables, the original and the mutated map give equal outputs in
+  every cycle, for each kind of map and in both builds.
+* Checked in simulation only: that the tables of the block hold no other entry. They reach every
+  map straight from the register block. ``a_table_stack`` and ``a_stage_stack`` in
+  ``hbc_regs_chk`` assert in every cycle that each stored entry's stack is below NUM_STACKS, and
+  ``a_entry_stack`` in ``hbc_rebalancer_chk`` asserts it of every rebalancer write. They run in
+  every test of the register bench and every RTL test of the top-level benches.
+* The register block refuses a stack beyond the build with a check made in the setup phase, so
+  the rule also rests on the APB requirement that PWDATA holds from the setup to the access
+  phase. ``a_access_after_setup`` checks this for PADDR and PWRITE, not for PWDATA.
+
+Without the assumption the miter fails, first on the lemma that a looked-up entry names a stack
+of the build (step 3), and with the lemmas taken out on ``out_valid`` and ``epoch_busy`` (step 5).
+Both methods were also run on a copy with faults that are not equivalent: row 33 with
+``apb_pwdata[SLOT_W:1]``, row 34 with the base ORed with the out-of-range bits
+``apb_pwdata[33:32]``, and row 32 with a constant stack of 1. All three failed in the small build
+(0 passed, 3 failed). The induction left the shifted PWDATA bits and the two undefined bits
+unproven, and the base case of the miter found the stage 4 registers of the two maps apart at
+step 4, where the mutated map places a request on stack 1.
+
+Earlier draws
+-------------
+
+The table has been drawn three times, and each draw replaced the rows of the one before.
+
+* The first table (commit 1853707) was drawn from the RTL of the first CI merge with
+  ``shuf --random-source=<(yes 7331)`` over the lines of every file at once, and walked from the
+  top with class rules fixed before the draw. Four of its rows were left open: row 19 (the error
+  arbiter's advance inverted) was waived because no bench checked the order of one port's error
+  events, row 20 (``NUM_STACKS > 1`` made ``>=`` in the address map) was claimed equivalent but eqy
+  found the map alone not equal, and rows 23 and 29 (part-selects of the register block widened)
+  were claimed equivalent but their eqy proofs never finished.
+* The second table (commit f4b0a31) was drawn again with the same command on the RTL after the
+  scheduler redesign (commit 2d55762). It replaced every row, so the four open rows of the first
+  table left the table neither killed nor proved. That stream repeats every five bytes, so this
+  draw was far from uniform, and no row fell in the scheduler, its refresh slice or the derived
+  timing block. The tests it added (sched_max_spacing, map_large_region and region_stacks) stay in
+  the suite.
+* The present table (commit 1527666) was drawn by file with the AES-CTR stream above on the RTL of
+  commit f047552, and its four scheduler rows on the RTL of commit 990f4a2.
+
+No row of the present table was drawn again or rewritten after it was run. The four open rows of
+the first table are back as rows 31 to 34, each with its original fault. Every one of their lines
+still reads as it did, at the same line (rows 31 and 32) or a few lines further down (rows 33
+and 34, from lines 286 and 479 of ``hbc_regs.sv``). Row 31 is now killed by a new test, and rows
+32 to 34 are proved equivalent.
 
 Cost
 ----
