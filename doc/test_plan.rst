@@ -256,15 +256,17 @@ its own bank counters a cycle or two late. At every queue command it applies the
   ``hbm_phy_ready`` rises are left out, because the first column command then comes a cycle after a
   row command.
 
-It allows six cycles from a selection to its command at the pins. A request is a row hit while its
-bank is open at its row, and the checker counts it as one from the later of its enqueue bound and
-the ACT of that row. An aged request may take a command ahead of an older aged one only when the
-older one could not have taken its own, or when the older one is a row hit of the bank of a row miss
-that may have been the oldest queued request in some cycle of the selection. A PRE counts as ready
-only when no request that it may wait for was queued to its bank's open row in the last six cycles.
-For a PRE outside the age cap that is any such request, and for an aged PRE an older one that may be
-aged. With nothing aged, a PRE is also left unchecked against older requests while any row hit of
-the PC waited in the last six cycles.
+It allows six cycles from a selection to its command at the pins, and takes it that every column
+command reaches the pins as long after its selection as any other, so for the rules on the oldest
+queued request a request served three or more cycles earlier had left the queue. A request is a row
+hit while its bank is open at its row, and the checker counts it as one from the later of its
+enqueue bound and the ACT of that row. An aged request may take a command ahead of an older aged one
+only when the older one could not have taken its own, or when the older one is a row hit of the bank
+of a row miss that may have been the oldest queued request in some cycle of the selection. A PRE
+counts as ready only when no request that it may wait for was queued to its bank's open row in the
+last six cycles. For a PRE outside the age cap that is any such request, and for an aged PRE an
+older one that may be aged. With nothing aged, a PRE is also left unchecked against older requests
+while any row hit of the PC waited in the last six cycles.
 
 The interface specification leaves these points open. Where the checker takes a side, it is given:
 
