@@ -180,3 +180,8 @@ against the RTL of that time. The last column names what covers it now.
      - medium
      - Every derived spacing takes such a register as 63, and a refreshed bank is freed after tRFCpb.
      - sched_register_sensitivity (tRFCab case)
+   * - 30
+     - Two aged reads miss in banks of one bank group, the older one's bank open, and an ACT of that group has just gone. Stage 2 asked the group's ACT readiness (tRRD_S, tRRD_L, tFAW) of every row command, so the older read's PRE waited out tRRD_L while a younger aged read of another group took the row bus first (sched_age_order, large seeds 6 and 34 outside the list).
+     - medium
+     - While any entry is aged, the PRE of a miss to an open bank no longer waits for its group's ACT readiness. Outside aged mode row eligibility is unchanged. Freeing every PRE from the group spacings also lowered refresh-off latency and moved small.refresh_spread_p99 past its 15% bound, so only the aged case was taken.
+     - sched_age_order (seeds 1 to 40 on both builds, the checker now with the oldest request's bank and direction holds that the interface specification states)

@@ -95,8 +95,8 @@ counted.
 | p99 read latency at 0.4 and 0.7 load, hot against off | no more than 15% above | 98 against 73 cycles (+34.2%) at 0.4 load and 104 against 90 (+15.6%) at 0.7 load, both missed, listed | `make test` (refresh_spread_p99) |
 | copy rate of one migration at the reset rate cap | 10% of one port or less | 0.0867 lines per cycle idle, 0.0444 under full host load | `make test` (top_mig_rate_cap) |
 | host bandwidth lost while that migration runs | 10% of one port or less | R 0.004 beats per cycle summed over the four ports (0.1%), W none (-0.006, within run-to-run noise) | `make test` (top_mig_rate_cap) |
-| PC scheduler with refresh slice, cells | under 6,000 | 10,211 (missed, listed) | `make synth-pc` |
-| PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +816.3 ps | `make synth-pc` |
+| PC scheduler with refresh slice, cells | under 6,000 | 10,271 (missed, listed) | `make synth-pc` |
+| PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +855.5 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 547 of 549 line points (99.6%), 732 of 736 branch points (99.5%) | `make coverage` |
 | cover points hit, none counted in reset | every one | 58 of 58 in the test plan, read from the data of the CI run below after the plan dropped the cover point of the removed early return to reads | `make coverage` |
 | formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 588 s on 2 cores in the CI run below | `make formal` |
@@ -128,7 +128,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 
 | issue | reason |
 |---|---|
-| The PC scheduler with its refresh slice is 10,211 cells against the 6,000 target. | This is the fourth structure (14,727, then 11,641, then 8,937, then 10,211). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,061 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. `doc/architecture.rst` has the budget with each part measured. |
+| The PC scheduler with its refresh slice is 10,271 cells against the 6,000 target. | This is the fourth structure (14,727, then 11,641, then 8,937, then 10,211, and 10,271 after the aged PRE was freed from the bank-group ACT spacings). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,061 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. `doc/architecture.rst` has the budget with each part measured. |
 | p99 read latency with hot refresh at partial load in the large build is 27% above refresh off at half load, 34% at 0.4 load and 16% at 0.7 load, against the 15% target. | This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. perf_half_p99 and the large build's refresh_spread_p99 fail on it and are listed in `dv/known_failures.txt`. |
 | After a block reset the refresh credits restart at zero, so the DRAM's refresh allowance is not kept across a block reset. | The DRAM is not reset, and the block cannot know what it owed before the reset. Refreshes owed then, and those of the reset and its 1,024 recovery cycles, are not paid back, so a bank can pass its postponement allowance and data kept in the DRAM across a block reset can lose its retention margin. |
 | With a tick period under 8 x tRFCpb more forced REFabs occur. | The two shared refresh timers allow two REFpbs in flight per PC. |
@@ -149,7 +149,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | At or below the low watermark, with no read eligible or the write pool nearly full, the write mode can change every cycle. | The batching rule is followed as written. Both the switch to writes and the return to reads then hold at once, so the mode register alternates until one condition clears. Only the mode register shows it, because no write can issue in that state or the lane is taking writes anyway. |
 | The rebalancer walk bench bounds the visit timing only loosely (up to 100 cycles per turn). | An interval one cycle longer passes it. The order of the staging writes is checked by the bound checker only. |
 | A listed known failure matches on the text of its failure messages. | `dv/run_all.sh` counts a listed test as known only when every failure message it printed contains one of the checks listed for it, so a crash, a watchdog or another failed check of perf_half_p99 fails CI. A new failure whose message happens to contain a listed check's text, in a test that also fails that check, would still pass as known. The top-level bench lists at most 40 messages per test and then says that more were cut, which never matches. |
-| While any entry is aged, a younger aged hit of a bank holds the PRE of an older aged miss of that bank. | The precharge rule for aged requests is the scheduler's stricter form, which the interface specification adopted after sched_age_order failed on the looser rule (a PRE for an aged request never closes a row that an older aged request targets). Only the oldest queued request is never held back by a younger one, so another older aged miss can wait for the younger hits of its bank, and a younger aged request of another bank can take the row bus first. With seeds outside the test list, sched_age_order still fails once on the large build (seed 6): the PRE of a younger aged read goes while an older aged read could have precharged its own bank. That case is not explained yet. |
+| While any entry is aged, a younger aged hit of a bank holds the PRE of an older aged miss of that bank. | The precharge rule for aged requests is the scheduler's stricter form, which the interface specification adopted after sched_age_order failed on the looser rule (a PRE for an aged request never closes a row that an older aged request targets). Only the oldest queued request is never held back by a younger one, so another older aged miss can wait for the younger hits of its bank, and a younger aged request of another bank can take the row bus first. sched_age_order passes seeds 1 to 40 on the large build. On the small build seed 17 (outside the list) fails the bench's own minimum of 50 compared request pairs with 44 pairs and no violation. The checks of the oldest request's bank and direction holds apply rarely (2 and 0 column commands in the listed large run, none in the small one), and no stimulus aims at them. |
 | The oldest request's progress rests on at most one column command every other cycle. | While the oldest entry is an aged miss, its bank takes no column command, and its row command wins the cycle after each column command, which the shared readiness leaves free. The PRE of that entry can still be held by new hits to its open row from the last two cycles, which only the queue depth bounds. While the oldest entry is an aged hit, the other direction takes no column command, which also idles that direction while the hit waits for tRCD or its grant. |
 | A refresh request can wait up to 15 cycles after a refresh run ends, and an idle bank at the refresh pointer that waits for its own timing holds every REFpb of its PC. | The scan takes one bank per cycle and requests only in a run that starts at the pointer, so the order does not depend on where the scan happened to be. The wait is up to 63 cycles, or tRFCpb for a bank that was just refreshed. Only refreshes are delayed, and the refresh bounds hold. |
 | A fault that sends host writes to a finished bucket to the old slot until the swap passes the formal migration tasks. | The formal harness moves one bucket, and with one moving bucket the map takes the new slot anyway. Only the migration benches move several buckets, and this fault was not run against them. |
