@@ -170,34 +170,34 @@ module hbc_pc_sched
   logic [IDX_W-1:0] pick_idx;
 
   always_comb begin
-    row_cmd       = '0;
-    col_cmd       = '0;
-    pick_idx    = '0;
-    row_cmd.valid = row_valid_q;
-    row_cmd.op    = row_op_q;
-    row_cmd.bank  = row_bank_q;
-    col_cmd.valid = col_valid_q;
+    row_cmd          = '0;
+    col_cmd          = '0;
+    pick_idx         = '0;
+    row_cmd.valid    = row_valid_q;
+    row_cmd.op       = row_op_q;
+    row_cmd.bank     = row_bank_q;
+    col_cmd.valid    = col_valid_q;
     col_cmd.is_write = col_write_q;
-    col_cmd.bank  = col_bank_q;
+    col_cmd.bank     = col_bank_q;
     for (int i = 0; i < DEPTH; i++) begin
       if (pick_q[i]) begin
         row_cmd.row = row_cmd.row | entry_q[i].row;
         col_cmd.col = col_cmd.col | entry_q[i].col;
         col_cmd.tag = col_cmd.tag | entry_q[i].tag;
-        pick_idx  = pick_idx | IDX_W'(i);
+        pick_idx = pick_idx | IDX_W'(i);
       end
     end
   end
 
   // ENTRY COMPARES
-  logic [    DEPTH-1:0] entry_write;
-  logic [    DEPTH-1:0] enq_row_match;
-  logic [    DEPTH-1:0] enq_line_match;
-  logic [    DEPTH-1:0] row_bank_match;
-  logic [    DEPTH-1:0] col_bank_match;
-  logic [    DEPTH-1:0] scan_bank_match;
-  logic [    DEPTH-1:0] act_row_match;
-  logic [    DEPTH-1:0] wait_on_cmd;
+  logic [DEPTH-1:0] entry_write;
+  logic [DEPTH-1:0] enq_row_match;
+  logic [DEPTH-1:0] enq_line_match;
+  logic [DEPTH-1:0] row_bank_match;
+  logic [DEPTH-1:0] col_bank_match;
+  logic [DEPTH-1:0] scan_bank_match;
+  logic [DEPTH-1:0] act_row_match;
+  logic [DEPTH-1:0] wait_on_cmd;
 
   // The bank compares use the binary bank, which is cheaper than a one-hot select of a decoded
   // bank. The one-hot copies serve the selects of per-bank vectors in stage 1.
@@ -421,7 +421,7 @@ module hbc_pc_sched
 
   assign mode_match = mode_write_q ? entry_write : ~entry_write;
   assign aged_valid = entry_valid_q & entry_aged_q;
-  assign any_aged   = (aged_valid != '0);
+  assign any_aged = (aged_valid != '0);
   assign kept_hits  = entry_valid_q & entry_hit_q
                     & (any_aged ? (entry_aged_q | (entry_seen_q & {DEPTH{age_tick}})) : '1);
 
@@ -477,10 +477,10 @@ module hbc_pc_sched
       logic soon;
       ready_base = entry_valid_q[i] && !entry_wait_q[i];
       soon = entry_write[i] ? wr_soon : ((rd_soon & entry_q[i].group_onehot) != '0);
-      s1_col_cand[i] = ready_base && entry_hit_q[i]
-                    && bank_select(bank_col_ok, entry_q[i].group_onehot, entry_q[i].member_onehot);
-      s1_row_cand[i] = ready_base && !entry_hit_q[i]
-                    && bank_select(bank_row_ok, entry_q[i].group_onehot, entry_q[i].member_onehot);
+      s1_col_cand[i] = ready_base && entry_hit_q[i] &&
+          bank_select(bank_col_ok, entry_q[i].group_onehot, entry_q[i].member_onehot);
+      s1_row_cand[i] = ready_base && !entry_hit_q[i] &&
+          bank_select(bank_row_ok, entry_q[i].group_onehot, entry_q[i].member_onehot);
       s1_col_soon[i] = s1_col_cand[i] && !col_drop[i] && !col_issue[i] && soon;
     end
   end
@@ -579,8 +579,8 @@ module hbc_pc_sched
   // ROW BUS
   // Refresh requests take the row bus first. A refresh command to the bank of
   // this cycle's column command is held back.
-  logic ref_take;
-  logic queue_row;
+  logic              ref_take;
+  logic              queue_row;
 
   // A hit enqueued in this or the last cycle was not seen by stage 1, so a PRE of its bank is held
   // back. Only the open-row term is used in this cycle, because the others follow the pick.
@@ -604,7 +604,7 @@ module hbc_pc_sched
                                                   && ((ref_op == ROW_PRE) || (ref_op == ROW_REFPB)));
   assign ref_issue = ref_take;
   assign queue_row = pick_row && !ref_take && !pre_held;
-  assign pick_act  = queue_row && !pick_pre;
+  assign pick_act = queue_row && !pick_pre;
   assign act_issue = pick & {DEPTH{pick_act}};
 
   // COMMAND REGISTERS

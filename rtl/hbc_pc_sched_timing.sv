@@ -79,8 +79,8 @@ module hbc_pc_sched_timing
   assign row_wait_load = (row_op == ROW_ACT) ? sched_timing.act_pre : sched_timing.rp;
 
   // A column command only raises the PRE wait of its own bank.
-  assign col_wait_now = count_down(bank_wait_q[col_bank]);
-  assign col_wait_min = col_write ? sched_timing.wr_pre : sched_timing.rtp;
+  assign col_wait_now  = count_down(bank_wait_q[col_bank]);
+  assign col_wait_min  = col_write ? sched_timing.wr_pre : sched_timing.rtp;
   assign col_wait_load = (col_wait_now > col_wait_min) ? col_wait_now : col_wait_min;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -206,7 +206,7 @@ module hbc_pc_sched_timing
 
   always_comb begin
     for (int i = 0; i < NUM_TIMERS; i++) begin
-      timer_free[i]   = timer_done(timer_count_q[i]);
+      timer_free[i] = timer_done(timer_count_q[i]);
       timer_spaced[i] = timer_free[i] || (timer_count_q[i] <= sched_timing.refpb_gap);
       timer_bank_busy[i] = !timer_free[i] && (timer_count_q[i] > sched_timing.refpb_open);
     end

@@ -2,78 +2,78 @@
 package hbc_pkg;
 
   // BUILD
-  localparam int unsigned NUM_PORTS     = hbc_cfg_pkg::NUM_PORTS;
-  localparam int unsigned NUM_STACKS    = hbc_cfg_pkg::NUM_STACKS;
+  localparam int unsigned NUM_PORTS = hbc_cfg_pkg::NUM_PORTS;
+  localparam int unsigned NUM_STACKS = hbc_cfg_pkg::NUM_STACKS;
   localparam int unsigned PCS_PER_STACK = hbc_cfg_pkg::PCS_PER_STACK;
-  localparam int unsigned QUEUE_DEPTH   = hbc_cfg_pkg::QUEUE_DEPTH;
-  localparam int unsigned NUM_PCS       = NUM_STACKS * PCS_PER_STACK;
+  localparam int unsigned QUEUE_DEPTH = hbc_cfg_pkg::QUEUE_DEPTH;
+  localparam int unsigned NUM_PCS = NUM_STACKS * PCS_PER_STACK;
 
-  localparam int unsigned PORT_W  = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned STACK_W = 1;
-  localparam int unsigned PC_W    = $clog2(PCS_PER_STACK);
-  localparam int unsigned QIDX_W  = $clog2(QUEUE_DEPTH);
+  localparam int unsigned PC_W = $clog2(PCS_PER_STACK);
+  localparam int unsigned QIDX_W = $clog2(QUEUE_DEPTH);
 
   // HOST SIDE
-  localparam int unsigned AXI_ADDR_W     = 34;
-  localparam int unsigned AXI_DATA_W     = 512;
-  localparam int unsigned AXI_STRB_W     = AXI_DATA_W / 8;
-  localparam int unsigned LINE_BYTES     = 64;
-  localparam int unsigned LINE_W         = 512;
-  localparam int unsigned MASK_W         = LINE_BYTES;
-  localparam int unsigned LINE_OFFSET_W  = 6;
-  localparam int unsigned GRAN_LINE_W    = 22;  // 256 MB granule in lines
-  localparam int unsigned HOST_GRAN_W    = AXI_ADDR_W - LINE_OFFSET_W - GRAN_LINE_W;
-  localparam int unsigned HOST_GRANULES  = 1 << HOST_GRAN_W;
-  localparam int unsigned DEV_GRAN_W     = hbc_cfg_pkg::DEV_GRAN_W;
-  localparam int unsigned DEV_GRANULES   = 1 << DEV_GRAN_W;
-  localparam int unsigned DEV_LINE_W     = DEV_GRAN_W + GRAN_LINE_W;
-  localparam int unsigned TRACKER_DEPTH  = 128;
-  localparam int unsigned TAG_W          = 7;   // tracker index or write burst id
+  localparam int unsigned AXI_ADDR_W = 34;
+  localparam int unsigned AXI_DATA_W = 512;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned LINE_W = 512;
+  localparam int unsigned MASK_W = LINE_BYTES;
+  localparam int unsigned LINE_OFFSET_W = 6;
+  localparam int unsigned GRAN_LINE_W = 22;  // 256 MB granule in lines
+  localparam int unsigned HOST_GRAN_W = AXI_ADDR_W - LINE_OFFSET_W - GRAN_LINE_W;
+  localparam int unsigned HOST_GRANULES = 1 << HOST_GRAN_W;
+  localparam int unsigned DEV_GRAN_W = hbc_cfg_pkg::DEV_GRAN_W;
+  localparam int unsigned DEV_GRANULES = 1 << DEV_GRAN_W;
+  localparam int unsigned DEV_LINE_W = DEV_GRAN_W + GRAN_LINE_W;
+  localparam int unsigned TRACKER_DEPTH = 128;
+  localparam int unsigned TAG_W = 7;  // tracker index or write burst id
 
   // REQUESTERS AND DESTINATIONS
   localparam int unsigned NUM_DEST = NUM_PORTS + 1;  // last destination is the migration engine
-  localparam int unsigned DEST_W   = $clog2(NUM_DEST);
+  localparam int unsigned DEST_W = $clog2(NUM_DEST);
   localparam int unsigned MIG_DEST = NUM_PORTS;
-  localparam int unsigned NUM_CH   = 2 * NUM_PORTS + 2;  // read and write per port, then migration
+  localparam int unsigned NUM_CH = 2 * NUM_PORTS + 2;  // read and write per port, then migration
   localparam int unsigned MIG_RD_CH = 2 * NUM_PORTS;
   localparam int unsigned MIG_WR_CH = 2 * NUM_PORTS + 1;
-  localparam int unsigned QTAG_W   = DEST_W + TAG_W;
+  localparam int unsigned QTAG_W = DEST_W + TAG_W;
 
   // PSEUDO-CHANNEL GEOMETRY
-  localparam int unsigned NUM_BANKS    = hbc_cfg_pkg::NUM_BANKS;
-  localparam int unsigned BANK_W       = $clog2(NUM_BANKS);
-  localparam int unsigned BG_W         = hbc_cfg_pkg::BG_W;  // bank group is the top BG_W bank bits
-  localparam int unsigned ROW_W        = 15;
-  localparam int unsigned COL_W        = 4;   // 16 lines per 1 KB row
+  localparam int unsigned NUM_BANKS = hbc_cfg_pkg::NUM_BANKS;
+  localparam int unsigned BANK_W = $clog2(NUM_BANKS);
+  localparam int unsigned BG_W = hbc_cfg_pkg::BG_W;  // bank group is the top BG_W bank bits
+  localparam int unsigned ROW_W = 15;
+  localparam int unsigned COL_W = 4;  // 16 lines per 1 KB row
   localparam int unsigned STACK_LINE_W = PC_W + BANK_W + ROW_W + COL_W;
-  localparam int unsigned BEAT_W       = 256;
-  localparam int unsigned BEAT_STRB_W  = BEAT_W / 8;
+  localparam int unsigned BEAT_W = 256;
+  localparam int unsigned BEAT_STRB_W = BEAT_W / 8;
 
   // DATA LANES
-  localparam int unsigned NUM_LANES    = 8;
-  localparam int unsigned LANE_W       = 3;
+  localparam int unsigned NUM_LANES = 8;
+  localparam int unsigned LANE_W = 3;
   localparam int unsigned PCS_PER_LANE = PCS_PER_STACK / NUM_LANES;
-  localparam int unsigned POOL_DEPTH   = 16;
-  localparam int unsigned POOL_IDX_W   = 4;
+  localparam int unsigned POOL_DEPTH = 16;
+  localparam int unsigned POOL_IDX_W = 4;
   localparam int unsigned POOL_NEAR_FULL = 12;
-  localparam int unsigned RET_DEPTH    = 8;
+  localparam int unsigned RET_DEPTH = 8;
 
   // DRAM LATENCY AT THE PC INTERFACE, CONTROLLER CYCLES
-  localparam int unsigned READ_LATENCY  = 12;
+  localparam int unsigned READ_LATENCY = 12;
   localparam int unsigned WRITE_LATENCY = 4;
 
   // REGIONS AND TABLES
-  localparam int unsigned NUM_REGIONS     = 8;
-  localparam int unsigned REGION_W        = 3;
-  localparam int unsigned TABLE_ENTRIES   = 64;
-  localparam int unsigned BUCKET_W        = 6;
+  localparam int unsigned NUM_REGIONS = 8;
+  localparam int unsigned REGION_W = 3;
+  localparam int unsigned TABLE_ENTRIES = 64;
+  localparam int unsigned BUCKET_W = 6;
   localparam int unsigned SLOTS_PER_STACK = 128;
-  localparam int unsigned SLOT_W          = 7;
-  localparam int unsigned SHARE_W         = 7;  // 0 to 64 entries
-  localparam int unsigned BUDGET_W        = 8;  // 0 to 128 slots
-  localparam int unsigned SIZE_LOG2_W     = 5;
+  localparam int unsigned SLOT_W = 7;
+  localparam int unsigned SHARE_W = 7;  // 0 to 64 entries
+  localparam int unsigned BUDGET_W = 8;  // 0 to 128 slots
+  localparam int unsigned SIZE_LOG2_W = 5;
   localparam int unsigned REGION_MIN_LOG2 = 10;
-  localparam int unsigned BOFF_W          = DEV_LINE_W - BUCKET_W;
+  localparam int unsigned BOFF_W = DEV_LINE_W - BUCKET_W;
 
   // ROW AND COLUMN COMMANDS
   typedef enum logic [2:0] {
@@ -97,7 +97,7 @@ package hbc_pkg;
     logic              is_write;
     logic [BANK_W-1:0] bank;
     logic [COL_W-1:0]  col;
-    logic [QTAG_W-1:0] tag;  // hbc_rd_tag_t for reads, pool index in the low bits for writes
+    logic [QTAG_W-1:0] tag;       // hbc_rd_tag_t for reads, pool index in the low bits for writes
   } hbc_col_cmd_t;
 
   // REQUESTS
@@ -126,7 +126,7 @@ package hbc_pkg;
   } hbc_pc_req_t;
 
   // Queue entry of a PC scheduler, written only at enqueue.
-  localparam int unsigned NUM_GROUPS      = 1 << BG_W;
+  localparam int unsigned NUM_GROUPS = 1 << BG_W;
   localparam int unsigned BANKS_PER_GROUP = NUM_BANKS / NUM_GROUPS;
 
   typedef struct packed {
@@ -173,7 +173,7 @@ package hbc_pkg;
 
   // Spacings derived once from the timing registers for every PC scheduler.
   localparam int unsigned SPACE_W = 6;
-  localparam int unsigned RFC_W   = 10;
+  localparam int unsigned RFC_W = 10;
 
   typedef struct packed {
     logic [SPACE_W-1:0] act_pre;       // max(tRAS, tRC - tRP, tRCD)
@@ -216,14 +216,14 @@ package hbc_pkg;
   } hbc_sched_cfg_t;
 
   typedef struct packed {
-    logic [7:0] hot_threshold;
-    logic [7:0] hysteresis;
-    logic       auto_enable;
-    logic [6:0] step;
-    logic [6:0] floor_share;
+    logic [7:0]  hot_threshold;
+    logic [7:0]  hysteresis;
+    logic        auto_enable;
+    logic [6:0]  step;
+    logic [6:0]  floor_share;
     logic [23:0] interval;
-    logic [9:0] rate;        // 1/256 line per cycle
-    logic [3:0] burst;       // tokens
+    logic [9:0]  rate;           // 1/256 line per cycle
+    logic [3:0]  burst;          // tokens
   } hbc_rebal_cfg_t;
 
   typedef struct packed {
@@ -266,11 +266,11 @@ package hbc_pkg;
   } hbc_mig_state_t;
 
   typedef struct packed {
-    logic                      valid;
-    logic [REGION_W-1:0]       region;     // current table to replace, or staging when to_staging
-    logic                      to_staging;
-    logic [BUCKET_W-1:0]       index;
-    hbc_table_entry_t          entry;
+    logic                valid;
+    logic [REGION_W-1:0] region;      // current table to replace, or staging when to_staging
+    logic                to_staging;
+    logic [BUCKET_W-1:0] index;
+    hbc_table_entry_t    entry;
   } hbc_table_wr_t;
 
   // ERROR REPORTS FROM THE INGRESS
@@ -293,7 +293,7 @@ package hbc_pkg;
     logic [BUCKET_W-1:0] folded;
     folded = '0;
     for (int i = 0; i < BOFF_W; i++) begin
-      folded[i % BUCKET_W] = folded[i % BUCKET_W] ^ offset[i];
+      folded[i%BUCKET_W] = folded[i%BUCKET_W] ^ offset[i];
     end
     return folded;
   endfunction
@@ -309,7 +309,7 @@ package hbc_pkg;
     logic [PC_W-1:0] folded;
     folded = '0;
     for (int i = 0; i < ROW_W; i++) begin
-      folded[i % PC_W] = folded[i % PC_W] ^ row[i];
+      folded[i%PC_W] = folded[i%PC_W] ^ row[i];
     end
     return folded;
   endfunction
@@ -318,7 +318,7 @@ package hbc_pkg;
     logic [BANK_W-1:0] folded;
     folded = '0;
     for (int i = 0; i < ROW_W; i++) begin
-      folded[i % BANK_W] = folded[i % BANK_W] ^ row[(i + 7) % ROW_W];
+      folded[i%BANK_W] = folded[i%BANK_W] ^ row[(i+7)%ROW_W];
     end
     return folded;
   endfunction

@@ -2,13 +2,13 @@
 module hbc_refresh_tick
   import hbc_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  hbc_refresh_cfg_t         cfg_refresh,
-    input  logic                     phy_ready,
-    input  logic                     hot,
-    output logic                     tick,
-    output logic [PCS_PER_STACK-1:0] pace
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  hbc_refresh_cfg_t                     cfg_refresh,
+    input  logic                                 phy_ready,
+    input  logic                                 hot,
+    output logic                                 tick,
+    output logic             [PCS_PER_STACK-1:0] pace
 );
 
   logic [15:0] count_q;
@@ -40,10 +40,10 @@ module hbc_refresh_tick
   localparam int unsigned PACE_STRIDE = 3;
   localparam int unsigned DELAY_LEN = PACE_STRIDE * (PCS_PER_STACK - 1);
 
-  logic [PACE_W-1:0] pace_count_q;
-  logic [PACE_W-1:0] pace_last;
-  logic              pace_fire;
-  logic [   DELAY_LEN-1:0] pace_delay_q;
+  logic [   PACE_W-1:0] pace_count_q;
+  logic [   PACE_W-1:0] pace_last;
+  logic                 pace_fire;
+  logic [DELAY_LEN-1:0] pace_delay_q;
 
   assign pace_last = (hot ? {1'b0, cfg_refresh.trefi[15:5]} : cfg_refresh.trefi[15:4]) - 12'd1;
   assign pace_fire = running && (pace_count_q >= pace_last);

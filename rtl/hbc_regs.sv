@@ -3,52 +3,52 @@ module hbc_regs
   import hbc_pkg::*;
   import hbc_regs_pkg::*;
 (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  logic                                                     apb_psel,
-    input  logic                                                     apb_penable,
-    input  logic                                                     apb_pwrite,
-    input  logic              [             15:0]                    apb_paddr,
-    input  logic              [             31:0]                    apb_pwdata,
-    output logic              [             31:0]                    apb_prdata,
-    output logic                                                     apb_pready,
-    output logic                                                     apb_pslverr,
-    input  logic              [   NUM_STACKS-1:0]                    phy_ready,
-    output hbc_timing_t                                              cfg_timing,
-    output hbc_refresh_cfg_t                                         cfg_refresh,
-    output hbc_sched_cfg_t                                           cfg_sched,
-    output hbc_rebal_cfg_t                                           cfg_rebal,
-    output hbc_extent_t       [    NUM_PORTS-1:0][HOST_GRANULES-1:0] cfg_extent,
-    output hbc_owner_t        [ DEV_GRANULES-1:0]                    cfg_owner,
-    output logic                                                     iso_hold,  // no line leaves an ingress
-    input  logic                                                     iso_busy,  // lines past an ingress exit
-    output hbc_region_cfg_t   [  NUM_REGIONS-1:0]                    cfg_region,
-    output hbc_region_stack_t [  NUM_REGIONS-1:0][   NUM_STACKS-1:0] cfg_region_stack,
-    output hbc_table_entry_t  [  NUM_REGIONS-1:0][TABLE_ENTRIES-1:0] cfg_cur_table,
-    output hbc_table_entry_t  [TABLE_ENTRIES-1:0]                    cfg_stage_table,
-    output logic              [     REGION_W-1:0]                    cfg_mig_region,
-    output logic                                                     sw_mig_start,
-    input  hbc_table_wr_t                                            rebal_table_wr,
-    input  logic                                                     auto_start,
-    input  logic                                                     mig_busy,
-    input  logic                                                     mig_swap,
-    input  logic              [              1:0]                    mig_err_code,
-    input  logic              [     BUCKET_W-1:0]                    mig_bucket,
-    input  logic              [       BOFF_W-1:0]                    mig_ptr,
-    input  logic                                                     evt_mig_line,
-    input  logic                                                     evt_mig_done,
-    input  logic                                                     evt_mig_refused,
-    input  logic                                                     evt_rebal_noslot,
-    input  logic              [   NUM_STACKS-1:0]                    hot,
-    input  logic              [   NUM_STACKS-1:0][              7:0] temp_sync,
-    input  logic              [    NUM_PORTS-1:0]                    evt_rd_line,
-    input  logic              [    NUM_PORTS-1:0]                    evt_wr_line,
-    input  logic              [    NUM_PORTS-1:0]                    evt_iso_err,
-    input  logic              [    NUM_PORTS-1:0]                    evt_region_err,
-    input  hbc_err_event_t    [    NUM_PORTS-1:0]                    err_event,
-    input  logic              [   NUM_STACKS-1:0][PCS_PER_STACK-1:0] evt_refpb,
-    input  logic              [   NUM_STACKS-1:0][PCS_PER_STACK-1:0] evt_refab,
-    output logic                                                     irq
+    input logic clk,
+    input logic rst_n,
+    input logic apb_psel,
+    input logic apb_penable,
+    input logic apb_pwrite,
+    input logic [15:0] apb_paddr,
+    input logic [31:0] apb_pwdata,
+    output logic [31:0] apb_prdata,
+    output logic apb_pready,
+    output logic apb_pslverr,
+    input logic [NUM_STACKS-1:0] phy_ready,
+    output hbc_timing_t cfg_timing,
+    output hbc_refresh_cfg_t cfg_refresh,
+    output hbc_sched_cfg_t cfg_sched,
+    output hbc_rebal_cfg_t cfg_rebal,
+    output hbc_extent_t [NUM_PORTS-1:0][HOST_GRANULES-1:0] cfg_extent,
+    output hbc_owner_t [DEV_GRANULES-1:0] cfg_owner,
+    output logic iso_hold,  // no line leaves an ingress
+    input logic iso_busy,  // lines past an ingress exit
+    output hbc_region_cfg_t [NUM_REGIONS-1:0] cfg_region,
+    output hbc_region_stack_t [NUM_REGIONS-1:0][NUM_STACKS-1:0] cfg_region_stack,
+    output hbc_table_entry_t [NUM_REGIONS-1:0][TABLE_ENTRIES-1:0] cfg_cur_table,
+    output hbc_table_entry_t [TABLE_ENTRIES-1:0] cfg_stage_table,
+    output logic [REGION_W-1:0] cfg_mig_region,
+    output logic sw_mig_start,
+    input hbc_table_wr_t rebal_table_wr,
+    input logic auto_start,
+    input logic mig_busy,
+    input logic mig_swap,
+    input logic [1:0] mig_err_code,
+    input logic [BUCKET_W-1:0] mig_bucket,
+    input logic [BOFF_W-1:0] mig_ptr,
+    input logic evt_mig_line,
+    input logic evt_mig_done,
+    input logic evt_mig_refused,
+    input logic evt_rebal_noslot,
+    input logic [NUM_STACKS-1:0] hot,
+    input logic [NUM_STACKS-1:0][7:0] temp_sync,
+    input logic [NUM_PORTS-1:0] evt_rd_line,
+    input logic [NUM_PORTS-1:0] evt_wr_line,
+    input logic [NUM_PORTS-1:0] evt_iso_err,
+    input logic [NUM_PORTS-1:0] evt_region_err,
+    input hbc_err_event_t [NUM_PORTS-1:0] err_event,
+    input logic [NUM_STACKS-1:0][PCS_PER_STACK-1:0] evt_refpb,
+    input logic [NUM_STACKS-1:0][PCS_PER_STACK-1:0] evt_refab,
+    output logic irq
 );
 
   localparam logic [31:0] ID_VALUE = 32'h4842_4331;
@@ -85,59 +85,59 @@ module hbc_regs
   );
 
   // CONFIGURATION STATE
-  logic                                                     refresh_enable_q;
-  logic                                                     auto_enable_q;
-  logic              [     TIM_REGS-1:0][              9:0] timing_q;
-  logic              [             15:0]                    trefi_q;
-  logic              [              3:0]                    postpone_limit_q;
-  logic              [              3:0]                    pullin_limit_q;
-  logic              [              4:0]                    write_high_q;
-  logic              [              4:0]                    write_low_q;
-  logic              [              9:0]                    age_cap_q;
-  logic              [              7:0]                    hot_threshold_q;
-  logic              [              7:0]                    hysteresis_q;
-  logic              [              6:0]                    step_q;
-  logic              [              6:0]                    floor_share_q;
-  logic              [             23:0]                    interval_q;
-  logic              [              9:0]                    rate_q;
-  logic              [              3:0]                    burst_q;
-  logic              [     REGION_W-1:0]                    mig_region_q;
-  logic              [              3:0]                    int_enable_q;
-  logic              [              3:0]                    int_status_q;
-  logic                                                     sw_mig_start_q;
-  logic                                                     start_pending_q;  // start accepted, engine not busy yet
-  logic                                                     mig_busy_seen;
-  logic                                                     irq_q;
-  logic                                                     iso_hold_q;
-  logic              [             31:0]                    read_data_q;
+  logic refresh_enable_q;
+  logic auto_enable_q;
+  logic [TIM_REGS-1:0][9:0] timing_q;
+  logic [15:0] trefi_q;
+  logic [3:0] postpone_limit_q;
+  logic [3:0] pullin_limit_q;
+  logic [4:0] write_high_q;
+  logic [4:0] write_low_q;
+  logic [9:0] age_cap_q;
+  logic [7:0] hot_threshold_q;
+  logic [7:0] hysteresis_q;
+  logic [6:0] step_q;
+  logic [6:0] floor_share_q;
+  logic [23:0] interval_q;
+  logic [9:0] rate_q;
+  logic [3:0] burst_q;
+  logic [REGION_W-1:0] mig_region_q;
+  logic [3:0] int_enable_q;
+  logic [3:0] int_status_q;
+  logic sw_mig_start_q;
+  logic start_pending_q;  // start accepted, engine not busy yet
+  logic mig_busy_seen;
+  logic irq_q;
+  logic iso_hold_q;
+  logic [31:0] read_data_q;
 
-  hbc_region_cfg_t   [  NUM_REGIONS-1:0]                    region_q;
-  hbc_region_stack_t [  NUM_REGIONS-1:0][   NUM_STACKS-1:0] region_stack_q;
-  hbc_extent_t       [    NUM_PORTS-1:0][HOST_GRANULES-1:0] extent_q;
-  hbc_owner_t        [ DEV_GRANULES-1:0]                    owner_q;
-  hbc_table_entry_t  [  NUM_REGIONS-1:0][TABLE_ENTRIES-1:0] cur_table_q;
-  hbc_table_entry_t  [TABLE_ENTRIES-1:0]                    stage_table_q;
+  hbc_region_cfg_t [NUM_REGIONS-1:0] region_q;
+  hbc_region_stack_t [NUM_REGIONS-1:0][NUM_STACKS-1:0] region_stack_q;
+  hbc_extent_t [NUM_PORTS-1:0][HOST_GRANULES-1:0] extent_q;
+  hbc_owner_t [DEV_GRANULES-1:0] owner_q;
+  hbc_table_entry_t [NUM_REGIONS-1:0][TABLE_ENTRIES-1:0] cur_table_q;
+  hbc_table_entry_t [TABLE_ENTRIES-1:0] stage_table_q;
 
   // STATUS AND COUNTERS
-  logic              [              3:0]                    err_status;
-  logic              [       PORT_W-1:0]                    err_port;
-  logic                                                     err_is_write;
-  hbc_err_e                                                 err_kind;
-  logic              [   AXI_ADDR_W-1:0]                    err_addr;
-  logic                                                     err_recorded;
-  logic              [    NUM_PORTS-1:0][             31:0] cnt_rd_lines;
-  logic              [    NUM_PORTS-1:0][             31:0] cnt_wr_lines;
-  logic              [             31:0]                    cnt_iso_err;
-  logic              [             31:0]                    cnt_region_err;
-  logic              [   NUM_STACKS-1:0][             31:0] cnt_refpb;
-  logic              [   NUM_STACKS-1:0][             31:0] cnt_refab;
-  logic              [             31:0]                    cnt_mig_lines;
+  logic [3:0] err_status;
+  logic [PORT_W-1:0] err_port;
+  logic err_is_write;
+  hbc_err_e err_kind;
+  logic [AXI_ADDR_W-1:0] err_addr;
+  logic err_recorded;
+  logic [NUM_PORTS-1:0][31:0] cnt_rd_lines;
+  logic [NUM_PORTS-1:0][31:0] cnt_wr_lines;
+  logic [31:0] cnt_iso_err;
+  logic [31:0] cnt_region_err;
+  logic [NUM_STACKS-1:0][31:0] cnt_refpb;
+  logic [NUM_STACKS-1:0][31:0] cnt_refab;
+  logic [31:0] cnt_mig_lines;
 
   // READ MUX
-  logic              [             31:0]                    read_value;
-  logic              [              1:0]                    hot_field;
-  logic              [             15:0]                    temp_field;
-  logic              [              1:0]                    err_port_field;
+  logic [31:0] read_value;
+  logic [1:0] hot_field;
+  logic [15:0] temp_field;
+  logic [1:0] err_port_field;
 
   always_comb begin
     err_port_field             = '0;
@@ -512,7 +512,7 @@ module hbc_regs
 
   assign iso_write_setup = apb_setup && apb_pwrite &&
                            ((decode.sel == REG_EXTENT) || (decode.sel == REG_OWNER));
-  assign iso_write_done  = write_accept && iso_hold_q && !iso_busy;
+  assign iso_write_done = write_accept && iso_hold_q && !iso_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

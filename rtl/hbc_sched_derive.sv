@@ -2,14 +2,14 @@
 module hbc_sched_derive
   import hbc_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  hbc_timing_t       cfg_timing,
-    input  hbc_sched_cfg_t    cfg_sched,
-    input  logic [NUM_STACKS-1:0] phy_ready,
-    output hbc_sched_timing_t sched_timing,
-    output logic              age_tick,
-    output logic [NUM_STACKS-1:0] recovered
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  hbc_timing_t                        cfg_timing,
+    input  hbc_sched_cfg_t                     cfg_sched,
+    input  logic              [NUM_STACKS-1:0] phy_ready,
+    output hbc_sched_timing_t                  sched_timing,
+    output logic                               age_tick,
+    output logic              [NUM_STACKS-1:0] recovered
 );
 
   localparam int unsigned WIDE_W = 9;
@@ -46,20 +46,20 @@ module hbc_sched_derive
   logic [  RFC_W-1:0] refpb_hold;
   logic [   RFC_W:0] refpb_gap_wide;
 
-  assign rcd        = clamp(WIDE_W'(cfg_timing.rcd));
-  assign rp         = clamp(WIDE_W'(cfg_timing.rp));
-  assign ras        = clamp(WIDE_W'(cfg_timing.ras));
-  assign rc         = clamp(WIDE_W'(cfg_timing.rc));
-  assign rrefd      = clamp(WIDE_W'(cfg_timing.rrefd));
-  assign rc_less_rp = (rc > rp) ? rc - rp : '0;
-  assign wr_pre     = clamp(WIDE_W'(WRITE_LATENCY + 2) + WIDE_W'(cfg_timing.wr));
-  assign wtr_s      = clamp(WIDE_W'(WRITE_LATENCY + 2) + WIDE_W'(cfg_timing.wtr_s));
-  assign wtr_l      = clamp(WIDE_W'(WRITE_LATENCY + 2) + WIDE_W'(cfg_timing.wtr_l));
-  assign ccd_s      = clamp(WIDE_W'(cfg_timing.ccd_s));
-  assign ccd_l      = clamp(WIDE_W'(cfg_timing.ccd_l));
-  assign rtw        = clamp(WIDE_W'(cfg_timing.rtw));
+  assign rcd            = clamp(WIDE_W'(cfg_timing.rcd));
+  assign rp             = clamp(WIDE_W'(cfg_timing.rp));
+  assign ras            = clamp(WIDE_W'(cfg_timing.ras));
+  assign rc             = clamp(WIDE_W'(cfg_timing.rc));
+  assign rrefd          = clamp(WIDE_W'(cfg_timing.rrefd));
+  assign rc_less_rp     = (rc > rp) ? rc - rp : '0;
+  assign wr_pre         = clamp(WIDE_W'(WRITE_LATENCY + 2) + WIDE_W'(cfg_timing.wr));
+  assign wtr_s          = clamp(WIDE_W'(WRITE_LATENCY + 2) + WIDE_W'(cfg_timing.wtr_s));
+  assign wtr_l          = clamp(WIDE_W'(WRITE_LATENCY + 2) + WIDE_W'(cfg_timing.wtr_l));
+  assign ccd_s          = clamp(WIDE_W'(cfg_timing.ccd_s));
+  assign ccd_l          = clamp(WIDE_W'(cfg_timing.ccd_l));
+  assign rtw            = clamp(WIDE_W'(cfg_timing.rtw));
 
-  assign refpb_hold = (cfg_timing.rfcpb > RFC_W'(rrefd)) ? cfg_timing.rfcpb : RFC_W'(rrefd);
+  assign refpb_hold     = (cfg_timing.rfcpb > RFC_W'(rrefd)) ? cfg_timing.rfcpb : RFC_W'(rrefd);
   assign refpb_gap_wide = (RFC_W + 1)'(refpb_hold) - (RFC_W + 1)'(rrefd) + (RFC_W + 1)'(2);
 
   // REGISTERED SPACINGS
@@ -67,32 +67,36 @@ module hbc_sched_derive
   hbc_sched_timing_t derived;
 
   always_comb begin
-    derived.act_pre      = larger(larger(ras, rc_less_rp), rcd);
-    derived.wr_pre       = wr_pre;
-    derived.rp           = rp;
-    derived.rtp          = clamp(WIDE_W'(cfg_timing.rtp));
-    derived.act_window   = larger(larger(clamp(WIDE_W'(cfg_timing.faw)), rcd),
-                                  larger(clamp(WIDE_W'(cfg_timing.rrd_s)),
-                                         clamp(WIDE_W'(cfg_timing.rrd_l))));
-    derived.rcd_pending  = (rcd > SPACE_W'(3));
-    derived.rcd_clear    = less_two(rcd);
-    derived.rrd_s        = clamp(WIDE_W'(cfg_timing.rrd_s));
-    derived.rrd_l        = clamp(WIDE_W'(cfg_timing.rrd_l));
-    derived.ccd_s        = ccd_s;
-    derived.ccd_l        = ccd_l;
-    derived.ccd_any      = larger(ccd_s, ccd_l);
-    derived.wtr_s        = wtr_s;
-    derived.wtr_l        = wtr_l;
-    derived.wtr_any      = larger(wtr_s, wtr_l);
-    derived.wtr_s_soon   = less_two(wtr_s);
-    derived.wtr_l_soon   = less_two(wtr_l);
+    derived.act_pre = larger(larger(ras, rc_less_rp), rcd);
+    derived.wr_pre = wr_pre;
+    derived.rp = rp;
+    derived.rtp = clamp(WIDE_W'(cfg_timing.rtp));
+    derived.act_window = larger(
+      larger(
+        clamp(WIDE_W'(cfg_timing.faw)), rcd
+      ),
+      larger(
+        clamp(WIDE_W'(cfg_timing.rrd_s)), clamp(WIDE_W'(cfg_timing.rrd_l)))
+    );
+    derived.rcd_pending = (rcd > SPACE_W'(3));
+    derived.rcd_clear = less_two(rcd);
+    derived.rrd_s = clamp(WIDE_W'(cfg_timing.rrd_s));
+    derived.rrd_l = clamp(WIDE_W'(cfg_timing.rrd_l));
+    derived.ccd_s = ccd_s;
+    derived.ccd_l = ccd_l;
+    derived.ccd_any = larger(ccd_s, ccd_l);
+    derived.wtr_s = wtr_s;
+    derived.wtr_l = wtr_l;
+    derived.wtr_any = larger(wtr_s, wtr_l);
+    derived.wtr_s_soon = less_two(wtr_s);
+    derived.wtr_l_soon = less_two(wtr_l);
     derived.wtr_any_soon = less_two(larger(wtr_s, wtr_l));
-    derived.rtw          = rtw;
-    derived.rtw_soon     = less_two(rtw);
-    derived.refpb_hold   = refpb_hold;
-    derived.refpb_gap    = refpb_gap_wide[RFC_W] ? '1 : refpb_gap_wide[RFC_W-1:0];
-    derived.refpb_open   = refpb_hold - cfg_timing.rfcpb + RFC_W'(2);
-    derived.rfcab        = cfg_timing.rfcab;
+    derived.rtw = rtw;
+    derived.rtw_soon = less_two(rtw);
+    derived.refpb_hold = refpb_hold;
+    derived.refpb_gap = refpb_gap_wide[RFC_W] ? '1 : refpb_gap_wide[RFC_W-1:0];
+    derived.refpb_open = refpb_hold - cfg_timing.rfcpb + RFC_W'(2);
+    derived.rfcab = cfg_timing.rfcab;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -64,6 +64,4 @@ endmodule
 bind hbc_addr_map hbc_addr_map_cov #(
     .MIGRATION(MIGRATION),
     .HAS_DATA (HAS_DATA)
-) cov (
-    .*
-);
+) cov (.*);

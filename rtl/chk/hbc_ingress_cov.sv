@@ -5,25 +5,25 @@ module hbc_ingress_cov
 #(
     parameter int unsigned ID_W = 8
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  axi_awvalid,
-    input logic                  axi_awready,
-    input logic [AXI_ADDR_W-1:0] axi_awaddr,
-    input logic [           2:0] axi_awsize,
-    input logic [           1:0] axi_awburst,
-    input logic                  axi_bvalid,
-    input logic                  axi_bready,
-    input logic [           1:0] axi_bresp,
-    input logic                  axi_arvalid,
-    input logic                  axi_arready,
-    input logic [AXI_ADDR_W-1:0] axi_araddr,
-    input logic [           2:0] axi_arsize,
-    input logic [           1:0] axi_arburst,
-    input logic                  axi_rvalid,
-    input logic                  axi_rready,
-    input logic [           1:0] axi_rresp,
-    input hbc_err_event_t        err_event
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            axi_awvalid,
+    input logic                            axi_awready,
+    input logic           [AXI_ADDR_W-1:0] axi_awaddr,
+    input logic           [           2:0] axi_awsize,
+    input logic           [           1:0] axi_awburst,
+    input logic                            axi_bvalid,
+    input logic                            axi_bready,
+    input logic           [           1:0] axi_bresp,
+    input logic                            axi_arvalid,
+    input logic                            axi_arready,
+    input logic           [AXI_ADDR_W-1:0] axi_araddr,
+    input logic           [           2:0] axi_arsize,
+    input logic           [           1:0] axi_arburst,
+    input logic                            axi_rvalid,
+    input logic                            axi_rready,
+    input logic           [           1:0] axi_rresp,
+    input hbc_err_event_t                  err_event
 );
 
   localparam logic [2:0] SIZE_LINE = 3'd6;

@@ -3,24 +3,26 @@ module hbc_ingress_wr_chk
   import hbc_pkg::*;
   import hbc_ingress_pkg::*;
 (
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic          [ WR_BURSTS-1:0]                           rec_wdone_q,
-    input logic          [ WR_BURSTS-1:0][             LINES_W-1:0] rec_left_q,
-    input logic          [WR_BURST_W-1:0]                           rec_head_q,
-    input logic          [WR_BURST_W-1:0]                           rec_tail_q,
-    input logic          [  WR_BURST_W:0]                           rec_count_q,
-    input logic          [ WR_BURSTS-1:0][$clog2(NUM_STACKS+3)-1:0] adm_count,  // stacks, error completion and revoke
-    input logic                                                     dec_take,
-    input logic                                                     b_load,
-    input logic                                                     spl_valid_q,
-    input logic          [WR_BURST_W-1:0]                           spl_tag_q,
-    input logic                                                     map_wr_valid,
-    input hbc_line_req_t                                            map_wr_req,
-    input logic                                                     map_wr_err_valid,
-    input logic          [     TAG_W-1:0]                           map_wr_err_tag,
-    input logic          [NUM_STACKS-1:0]                           adm_wr_valid,
-    input logic          [NUM_STACKS-1:0][               TAG_W-1:0] adm_wr_tag
+    input logic clk,
+    input logic rst_n,
+    input logic [WR_BURSTS-1:0] rec_wdone_q,
+    input logic [WR_BURSTS-1:0][LINES_W-1:0] rec_left_q,
+    input logic [WR_BURST_W-1:0] rec_head_q,
+    input logic [WR_BURST_W-1:0] rec_tail_q,
+    input logic [WR_BURST_W:0] rec_count_q,
+    input logic [WR_BURSTS-1:0][$clog2(
+NUM_STACKS+3
+)-1:0] adm_count,  // stacks, error completion and revoke
+    input logic dec_take,
+    input logic b_load,
+    input logic spl_valid_q,
+    input logic [WR_BURST_W-1:0] spl_tag_q,
+    input logic map_wr_valid,
+    input hbc_line_req_t map_wr_req,
+    input logic map_wr_err_valid,
+    input logic [TAG_W-1:0] map_wr_err_tag,
+    input logic [NUM_STACKS-1:0] adm_wr_valid,
+    input logic [NUM_STACKS-1:0][TAG_W-1:0] adm_wr_tag
 );
 
   localparam int unsigned BURSTS = WR_BURSTS;

@@ -6,17 +6,17 @@ module hbc_migrate_cov
     localparam int unsigned SLOT_MAP   = NUM_STACKS * SLOTS_PER_STACK,
     localparam int unsigned COUNT_W    = $clog2(SLOT_MAP + 1)
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
+    input logic                                                clk,
+    input logic                                                rst_n,
     input hbc_region_stack_t [NUM_REGIONS-1:0][NUM_STACKS-1:0] cfg_region_stack,
-    input logic                                            mig_busy,
-    input logic                                            mig_swap,
-    input logic                                            evt_mig_refused,
-    input logic              [   REGION_W-1:0]             region_q,
-    input logic                                            fence_busy_q,
-    input logic              [ EPOCH_SRCS-1:0]             old_epoch_busy,
-    input logic              [   SLOT_MAP-1:0]             cur_used_q,
-    input logic              [   SLOT_MAP-1:0]             stage_used_q
+    input logic                                                mig_busy,
+    input logic                                                mig_swap,
+    input logic                                                evt_mig_refused,
+    input logic              [   REGION_W-1:0]                 region_q,
+    input logic                                                fence_busy_q,
+    input logic              [ EPOCH_SRCS-1:0]                 old_epoch_busy,
+    input logic              [   SLOT_MAP-1:0]                 cur_used_q,
+    input logic              [   SLOT_MAP-1:0]                 stage_used_q
 );
 
   // RESET DURING MIGRATION

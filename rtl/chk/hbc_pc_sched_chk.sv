@@ -6,42 +6,42 @@ module hbc_pc_sched_chk
     localparam int unsigned IDX_W = QIDX_W,
     localparam int unsigned CNT_W = $clog2(QUEUE_DEPTH + 1) + 1
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                phy_ready,
-    input logic                                enq_valid,
-    input logic                                enq_valid_q,
-    input logic                                credit,
-    input logic                                rd_grant,
-    input logic                                wr_grant,
-    input hbc_row_cmd_t                        row_cmd,
-    input hbc_col_cmd_t                        col_cmd,
-    input logic                                evt_refpb,
-    input logic                                evt_refab,
-    input hbc_sched_entry_t [DEPTH-1:0]        entry_q,
-    input logic         [DEPTH-1:0]            entry_valid_q,
-    input logic         [DEPTH-1:0]            entry_hit_q,
-    input logic         [DEPTH-1:0]            entry_wait_q,
-    input logic         [DEPTH-1:0]            entry_aged_q,
-    input logic         [DEPTH-1:0]            pick_q,
-    input logic         [IDX_W-1:0]            pick_idx,
-    input logic         [DEPTH-1:0]            alloc_onehot,
-    input logic                                enq_fire,
-    input logic         [DEPTH-1:0]            col_issue,
-    input logic         [DEPTH-1:0]            pick,
-    input logic         [DEPTH-1:0]            pick_req,
-    input logic                                ref_block,
-    input logic         [DEPTH-1:0][DEPTH-1:0] age_older,
-    input logic         [NUM_BANKS-1:0]        bank_rcd_q,
-    input logic         [3:0][SPACE_W-1:0]     act_age_q,
-    input logic         [3:0][BANK_W-1:0]      act_bank_q,
-    input logic         [SPACE_W-1:0]          rcd_clear,
-    input logic                                s1_any_aged_q,
-    input logic         [DEPTH-1:0]            oldest_entry,
-    input logic                                any_aged,
-    input logic         [NUM_BANKS-1:0][ROW_W-1:0] bank_row_q,
-    input logic                                rows_known_q,
-    input logic                                recover_q
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          phy_ready,
+    input logic                                          enq_valid,
+    input logic                                          enq_valid_q,
+    input logic                                          credit,
+    input logic                                          rd_grant,
+    input logic                                          wr_grant,
+    input hbc_row_cmd_t                                  row_cmd,
+    input hbc_col_cmd_t                                  col_cmd,
+    input logic                                          evt_refpb,
+    input logic                                          evt_refab,
+    input hbc_sched_entry_t [    DEPTH-1:0]              entry_q,
+    input logic             [    DEPTH-1:0]              entry_valid_q,
+    input logic             [    DEPTH-1:0]              entry_hit_q,
+    input logic             [    DEPTH-1:0]              entry_wait_q,
+    input logic             [    DEPTH-1:0]              entry_aged_q,
+    input logic             [    DEPTH-1:0]              pick_q,
+    input logic             [    IDX_W-1:0]              pick_idx,
+    input logic             [    DEPTH-1:0]              alloc_onehot,
+    input logic                                          enq_fire,
+    input logic             [    DEPTH-1:0]              col_issue,
+    input logic             [    DEPTH-1:0]              pick,
+    input logic             [    DEPTH-1:0]              pick_req,
+    input logic                                          ref_block,
+    input logic             [    DEPTH-1:0][  DEPTH-1:0] age_older,
+    input logic             [NUM_BANKS-1:0]              bank_rcd_q,
+    input logic             [          3:0][SPACE_W-1:0] act_age_q,
+    input logic             [          3:0][ BANK_W-1:0] act_bank_q,
+    input logic             [  SPACE_W-1:0]              rcd_clear,
+    input logic                                          s1_any_aged_q,
+    input logic             [    DEPTH-1:0]              oldest_entry,
+    input logic                                          any_aged,
+    input logic             [NUM_BANKS-1:0][  ROW_W-1:0] bank_row_q,
+    input logic                                          rows_known_q,
+    input logic                                          recover_q
 );
 
   // REFERENCE STATE
@@ -250,13 +250,13 @@ module hbc_pc_sched_chk
   // While any entry is aged the oldest is aged too. Stage 2 then issues no column command to the
   // bank of an oldest aged miss, and none of the other direction than an oldest aged hit, as
   // stage 1 saw the oldest a cycle earlier.
-  logic             oldest_aged;
-  logic             oldest_miss_now;
-  logic             oldest_write_now;
+  logic              oldest_aged;
+  logic              oldest_miss_now;
+  logic              oldest_write_now;
   logic [BANK_W-1:0] oldest_bank_now;
-  logic             aged_miss_q;
-  logic             aged_read_hit_q;
-  logic             aged_write_hit_q;
+  logic              aged_miss_q;
+  logic              aged_read_hit_q;
+  logic              aged_write_hit_q;
   logic [BANK_W-1:0] aged_bank_q;
 
   always_comb begin

@@ -7,33 +7,33 @@ module hbc_pc_sched_cov
     localparam int unsigned CMP_W   = OWED_W + 1,
     localparam int unsigned WATER_W = 6
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input hbc_sched_cfg_t                cfg_sched,
-    input logic                          pool_near_full,
-    input logic                          wr_cand,
-    input hbc_row_cmd_t                  row_cmd,
-    input hbc_col_cmd_t                  col_cmd,
-    input logic                          evt_refab,
-    input logic          [    DEPTH-1:0] entry_valid_q,
-    input logic                          enq_fire,
-    input logic                          enq_open_hit,
-    input logic          [    DEPTH-1:0] enq_row_match,
-    input logic          [    DEPTH-1:0] hit_set,
-    input logic          [NUM_BANKS-1:0] bank_row_ready,
-    input logic          [NUM_BANKS-1:0] bank_kept,
-    input logic                          pre_held,
-    input logic                          mode_write_q,
-    input logic                          s1_any_aged_q,
-    input logic                          s1_rd_live_q,
-    input logic                          aged_write,
-    input logic                          aged_read,
-    input logic          [  WATER_W-1:0] write_level,
-    input logic                          write_stalled,
-    input logic                          to_write,
-    input logic                          to_read,
-    input logic          [   OWED_W-1:0] owed_base_q,
-    input logic          [   OWED_W-1:0] paid_q       [NUM_BANKS]
+    input logic                           clk,
+    input logic                           rst_n,
+    input hbc_sched_cfg_t                 cfg_sched,
+    input logic                           pool_near_full,
+    input logic                           wr_cand,
+    input hbc_row_cmd_t                   row_cmd,
+    input hbc_col_cmd_t                   col_cmd,
+    input logic                           evt_refab,
+    input logic           [    DEPTH-1:0] entry_valid_q,
+    input logic                           enq_fire,
+    input logic                           enq_open_hit,
+    input logic           [    DEPTH-1:0] enq_row_match,
+    input logic           [    DEPTH-1:0] hit_set,
+    input logic           [NUM_BANKS-1:0] bank_row_ready,
+    input logic           [NUM_BANKS-1:0] bank_kept,
+    input logic                           pre_held,
+    input logic                           mode_write_q,
+    input logic                           s1_any_aged_q,
+    input logic                           s1_rd_live_q,
+    input logic                           aged_write,
+    input logic                           aged_read,
+    input logic           [  WATER_W-1:0] write_level,
+    input logic                           write_stalled,
+    input logic                           to_write,
+    input logic                           to_read,
+    input logic           [   OWED_W-1:0] owed_base_q,
+    input logic           [   OWED_W-1:0] paid_q        [NUM_BANKS]
 );
 
   // ROW COMMANDS
@@ -59,10 +59,10 @@ module hbc_pc_sched_cov
   cover property (@(posedge clk) disable iff (!rst_n) pool_near_full && wr_cand);
 
   // MODE SWITCHES
-  logic   to_write_plain;
-  logic   to_read_plain;
-  logic   level_high;
-  logic   level_low;
+  logic to_write_plain;
+  logic to_read_plain;
+  logic level_high;
+  logic level_low;
 
   assign to_write_plain = !mode_write_q && to_write && !aged_write;
   assign to_read_plain  = mode_write_q && to_read && !aged_read;
@@ -106,7 +106,7 @@ module hbc_pc_sched_cov
   cover property (@(posedge clk) disable iff (!rst_n) s1_any_aged_q && col_cmd.valid);
 
   // ROW HITS AGAINST A DUE REFRESH
-  logic signed [CMP_W-1:0] col_owed;
+  logic signed [ CMP_W-1:0] col_owed;
   logic        [BANK_W-1:0] streak_bank_q;
   logic        [       2:0] streak_q;
   logic                     col_due;

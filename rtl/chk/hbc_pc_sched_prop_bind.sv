@@ -7,16 +7,16 @@ module hbc_pc_sched_prop_bind
     input hbc_timing_t                                          cfg_timing,
     input hbc_sched_cfg_t                                       cfg_sched,
     input hbc_refresh_cfg_t                                     cfg_refresh,
-    input logic             [   NUM_STACKS-1:0]                 recovered,
-    input logic             [   NUM_STACKS-1:0]                 phy_ready,
-    input logic             [   NUM_STACKS-1:0]                 ref_tick,
-    input logic             [   NUM_STACKS-1:0][PCS_PER_STACK-1:0] enq_valid,
-    input hbc_pc_req_t      [   NUM_STACKS-1:0][PCS_PER_STACK-1:0] enq_req,
-    input logic             [   NUM_STACKS-1:0][PCS_PER_STACK-1:0] credit,
-    input logic             [   NUM_STACKS-1:0][PCS_PER_STACK-1:0] rd_grant,
-    input logic             [   NUM_STACKS-1:0][PCS_PER_STACK-1:0] wr_grant,
-    input hbc_row_cmd_t     [   NUM_STACKS-1:0][PCS_PER_STACK-1:0] row_cmd,
-    input hbc_col_cmd_t     [   NUM_STACKS-1:0][PCS_PER_STACK-1:0] col_cmd
+    input logic             [NUM_STACKS-1:0]                    recovered,
+    input logic             [NUM_STACKS-1:0]                    phy_ready,
+    input logic             [NUM_STACKS-1:0]                    ref_tick,
+    input logic             [NUM_STACKS-1:0][PCS_PER_STACK-1:0] enq_valid,
+    input hbc_pc_req_t      [NUM_STACKS-1:0][PCS_PER_STACK-1:0] enq_req,
+    input logic             [NUM_STACKS-1:0][PCS_PER_STACK-1:0] credit,
+    input logic             [NUM_STACKS-1:0][PCS_PER_STACK-1:0] rd_grant,
+    input logic             [NUM_STACKS-1:0][PCS_PER_STACK-1:0] wr_grant,
+    input hbc_row_cmd_t     [NUM_STACKS-1:0][PCS_PER_STACK-1:0] row_cmd,
+    input hbc_col_cmd_t     [NUM_STACKS-1:0][PCS_PER_STACK-1:0] col_cmd
 );
 
   for (genvar stack = 0; stack < NUM_STACKS; stack++) begin : g_stack

@@ -4,7 +4,7 @@ module hbc_pc_sched_prop_chk
 (
     input logic             clk,
     input logic             rst_n,
-    input hbc_timing_t      cfg_timing,  // raw registers, not the derived spacings
+    input hbc_timing_t      cfg_timing,   // raw registers, not the derived spacings
     input hbc_sched_cfg_t   cfg_sched,
     input hbc_refresh_cfg_t cfg_refresh,
     input logic             recovered,

@@ -16,7 +16,7 @@ module hbc_refresh_cov
     input logic                     force_q,
     input logic signed [ CMP_W-1:0] scan_owed,
     input logic        [OWED_W-1:0] owed_base_q,
-    input logic        [OWED_W-1:0] paid_q      [NUM_BANKS]
+    input logic        [OWED_W-1:0] paid_q        [NUM_BANKS]
 );
 
   // PULL-IN AND POSTPONEMENT
@@ -31,13 +31,14 @@ module hbc_refresh_cov
   // The slice does not see the hot flag, so a crossing is read from the tick spacing. A gap
   // under three quarters of the previous one only follows the halving of the refresh interval.
   logic [NUM_BANKS-1:0] bank_at_limit;
-  logic [15:0] gap_q;
-  logic [15:0] last_gap_q;
-  logic        all_at_limit_q;
+  logic [         15:0] gap_q;
+  logic [         15:0] last_gap_q;
+  logic                 all_at_limit_q;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_at_limit[b] = (CMP_W'($signed(owed_base_q - paid_q[b])) >= signed'(CMP_W'(postpone_limit)));
+      bank_at_limit[b] = (CMP_W'($signed(owed_base_q - paid_q[b])) >=
+                          signed'(CMP_W'(postpone_limit)));
     end
   end
 

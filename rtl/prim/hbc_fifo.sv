@@ -1,22 +1,22 @@
 // Flop FIFO with registered full and empty flags.
 module hbc_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 4,
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned CNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH = 8,
+    parameter  int unsigned DEPTH = 4,
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             push_valid,
-  output logic             push_ready,
-  input  logic [WIDTH-1:0] push_data,
-  output logic             pop_valid,
-  input  logic             pop_ready,
-  output logic [WIDTH-1:0] pop_data,
-  output logic [CNT_W-1:0] count
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             push_valid,
+    output logic             push_ready,
+    input  logic [WIDTH-1:0] push_data,
+    output logic             pop_valid,
+    input  logic             pop_ready,
+    output logic [WIDTH-1:0] pop_data,
+    output logic [CNT_W-1:0] count
 );
 
-  logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] mem_q     [DEPTH];
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [CNT_W-1:0] count_q;

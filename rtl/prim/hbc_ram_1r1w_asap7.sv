@@ -1,7 +1,7 @@
 // Layout view of the RAM wrapper, built from the ASAP7 platform's register-file macros.
 module hbc_ram_1r1w #(
-    parameter int unsigned DEPTH = 16,
-    parameter int unsigned WIDTH = 512,
+    parameter  int unsigned DEPTH  = 16,
+    parameter  int unsigned WIDTH  = 512,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

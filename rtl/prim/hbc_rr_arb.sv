@@ -1,20 +1,20 @@
 // Round-robin arbiter whose priority moves only when a grant is taken.
 module hbc_rr_arb #(
-  parameter int unsigned N = 4
+    parameter int unsigned N = 4
 ) (
-  input  logic         clk,
-  input  logic         rst_n,
-  input  logic [N-1:0] req,
-  input  logic         advance,  // the current grant was used this cycle
-  output logic [N-1:0] grant
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic [N-1:0] req,
+    input  logic         advance,  // the current grant was used this cycle
+    output logic [N-1:0] grant
 );
 
-  logic [N-1:0]   mask_q;
-  logic [N-1:0]   masked_req;
-  logic [N-1:0]   masked_grant;
-  logic [N-1:0]   plain_grant;
+  logic [N-1:0] mask_q;
+  logic [N-1:0] masked_req;
+  logic [N-1:0] masked_grant;
+  logic [N-1:0] plain_grant;
 
-  assign masked_req = req & mask_q;
+  assign masked_req   = req & mask_q;
 
   // Lowest set bit first among requesters above the last winner, then among all.
   assign masked_grant = masked_req & ~(masked_req - 1'b1);

@@ -1,10 +1,10 @@
 // Reset synchronizer: asynchronous assert, synchronous release.
 module hbc_rst_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic clk,
-  input  logic rst_n_async,
-  output logic rst_n_sync
+    input  logic clk,
+    input  logic rst_n_async,
+    output logic rst_n_sync
 );
 
   logic [STAGES-1:0] sync_q;

@@ -1,12 +1,12 @@
 // Multi-flop synchronizer for slowly changing inputs.
 module hbc_sync #(
-  parameter int unsigned WIDTH = 1,
-  parameter int unsigned STAGES = 2
+    parameter int unsigned WIDTH  = 1,
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic [WIDTH-1:0] async_in,
-  output logic [WIDTH-1:0] sync_out
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [WIDTH-1:0] async_in,
+    output logic [WIDTH-1:0] sync_out
 );
 
   logic [STAGES-1:0][WIDTH-1:0] sync_q;
