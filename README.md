@@ -110,7 +110,7 @@ counted.
 | address map read pipeline, laid out | as above | 19,063 cells, 1,679 um², setup +777 ps WC and +1,407 ps BC, hold +97 ps WC and +45 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=addr_map PARAMS="HAS_DATA 0" FLOW_VARIANT=read CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` |
 | small build from X in Icarus, control outputs known after reset | every one | met (527,007 cells with clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 527,007-cell netlist with its clock gates (1,307 cycles in under 4 s, after a 15-minute, 4.0 GB Verilator build) | `make gate` |
-| full large build, cells summed over units | none | 1,892,747 (the ingress 98,994 per port, the PC scheduler 9,939 per PC in this flow's mapping) | `make synth` |
+| full large build, cells summed over units | none | 1,950,168 (the ingress 98,994 per port, the PC scheduler 10,860 per PC in this flow's mapping) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +681.4 ps (stack router) | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since 30 tests were added | `bash .ci/run` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 56.5 minutes on 2026-12-19 at commit a93aa6b (365 passed, 1 failed, 2 known failures run), of which make test 31.2 minutes, formal 588 s and mutants 695 s. The one failure was make coverage on a cover point that the test plan still listed after the RTL dropped it; the plan was corrected afterwards and the coverage report on that run's data then passed | `bash .ci/run` |
@@ -118,8 +118,7 @@ counted.
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
 count differs from that of `make synth-pc`, which uses the flow's own synthesis and is the figure
-against the target. It was run on commit f558d8b, before the register block took the rebalancer's
-start (one more input and two gates). Paths between units are covered by the 20% input and output
+against the target. It was run on commit e126dc7, whose RTL is the current one. Paths between units are covered by the 20% input and output
 delay budget at every unit boundary. The top level adds no logic between units except the OR of the
 four ingress isolation busy flags into the register block. The perf and migration figures are printed in
 `build/test_logs/top_large.log` and `top_mig_large.log`. The two-core CI run had its two cores to itself, while layouts ran on the other six.
