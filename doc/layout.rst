@@ -210,6 +210,11 @@ Each unit is laid out at the size of the build named in the table.
      - large
      - whole, at 25% utilization with the pin settings above and ``CLOCK_PIN_KEEPOUT=1``
      - 6,946 ports
+   * - ``hbc_migrate``
+     - large
+     - whole, copy buffer of 4 x 512 in flops, at 30% utilization with the pin settings above and
+       ``CLOCK_PIN_KEEPOUT=1``
+     - about 7,000 ports
 
 ``make pnr-report`` gives these figures for the finished layouts. Slack is in ps, area in um².
 
@@ -296,6 +301,16 @@ Each unit is laid out at the size of the build named in the table.
      - +45.0
      - 0
      - 0
+   * - ``hbc_migrate``
+     - 35,766
+     - 0
+     - 4,085
+     - +924.9
+     - +84.0
+     - +1,654.7
+     - +30.4
+     - 0
+     - 0
 
 The PC scheduler was laid out again on the RTL of commit 990f4a2, with the open rows, the
 per-bank precharge rule, the oldest-request rules and the round-robin refresh slice, which is the
@@ -325,6 +340,12 @@ at both corners but left two M5 spacing violations at the die edge between the c
 commit 3ef194a. Its worst setup path at the slow corner runs from the ``out_ready`` input through
 the stall enable of the pipeline, which fans out to the stage-3 register.
 
+The migration engine took 113 minutes with 4 threads, 69 of them in detailed routing, which peaked
+at 11.7 GB. It was laid out on the RTL of commit 771e570. Its copy buffer of 4 x 512 bits is under
+the macro threshold, so the layout view keeps it in flops, which is most of the difference from its
+18,160 cells in ``make synth``. The worst setup path at the slow corner runs from the migration
+pointer to the copy buffer's read data register.
+
 The ingress decoder (``hbc_ingress_dec``) and the exit check are inside both ingress paths. Each
 path instantiates its own decoder, and the exit check is the owner test at the end of each
 splitter, so both layouts above hold them on the current ingress RTL. What ``hbc_ingress`` adds
@@ -347,9 +368,6 @@ The other units have not reached a finished layout:
      - the ports did not fit at the default settings. With the settings above and 30% utilization
        detailed routing reached 10 GB and was ended by the kernel's memory limit in its second pass,
        with 3,356 violations left, while other runs shared the machine.
-   * - ``hbc_migrate``
-     - 7,000 ports did not fit at the default settings (3,936 places). A second run with the settings
-       above has not finished.
    * - ``hbc_stack_router``, ``hbc_drain``, ``hbc_regs``
      - not started. ``make synth`` maps the stack router to 70,473 cells and the register block to
        70,853 in the large build, and ``syn/synth_unit.sh`` maps them to 35,600 and 54,543 in the
