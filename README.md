@@ -88,9 +88,9 @@ counted.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| R beats per cycle per port, random 64 B, 2:1, all ports, hot refresh, 10,000 cycles after 2,500 of warm-up | 0.9 or more | 0.920 to 0.924 | `make test` (perf_full) |
-| W beats per cycle per port, same run | 0.45 or more | 0.460 to 0.461, with 1.70 WRs per write batch on average (1.54 to 1.88 per PC) | `make test` (perf_full) |
-| p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 229 against 246 cycles (-6.9%) | `make test` (perf_full) |
+| R beats per cycle per port, random 64 B, 2:1, all ports, hot refresh, 10,000 cycles after 2,500 of warm-up | 0.9 or more | 0.919 to 0.923 | `make test` (perf_full) |
+| W beats per cycle per port, same run | 0.45 or more | 0.459 to 0.461, with 1.71 WRs per write batch on average (1.54 to 1.87 per PC) | `make test` (perf_full) |
+| p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 232 against 246 cycles (-5.7%) | `make test` (perf_full) |
 | p99 read latency at half load, hot against off | no more than 15% above | 99 against 78 cycles (+26.9%), missed, listed | `make test` (perf_half_p99) |
 | p99 read latency at 0.4 and 0.7 load, hot against off | no more than 15% above | 98 against 73 cycles (+34.2%) at 0.4 load and 104 against 90 (+15.6%) at 0.7 load, both missed, listed | `make test` (refresh_spread_p99) |
 | copy rate of one migration at the reset rate cap | 10% of one port or less | 0.0867 lines per cycle idle, 0.0444 under full host load | `make test` (top_mig_rate_cap) |
