@@ -136,7 +136,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | The postponement limit holds only while REF_TREFI / 2 is at least tRFCab and the forced refresh time F, and the block does not check the timing registers against it. | The interface specification (Refresh) gives F = NUM_BANKS + 1 + max(tRFCpb, tRREFD, tRC, tRP + max(tRAS, tRCD, WL + 2 + tWR, tRTP)), 81 cycles at the reset values against a hot period of 780. The formal run with every timing free that broke the limit (REF_TREFI 32, tWR 3, tRP 4) has F = 18 with its 4 banks. sched_forced_refresh_time keeps the limit with F equal to the hot period and breaks it one cycle past, for every term but tRFCpb. Since a REFpb that takes a bank off the limit cancels the forced refresh, the tRFCpb profile reaches 45 of its 48 cycles and no REFab at the bound, so that term of F is no longer shown to be reached. Settings that only just meet the rule leave few cycles for column commands. |
 | The HBM command model's tick is pinned on one side only. | A model tick one cycle late fails refresh_pace, but one cycle early passes every test, because an earlier tick only loosens the refresh rules except at a postponement deadline that the block never comes near. The postponement and pull-in bounds alone would not catch even a tick two cycles late, because a forced REFab comes at least tRP after its PREA and pull-in keeps one refresh of margin. |
 | In the top-level benches each migration property instance watches one line. | One instance watches the first line the engine copies, from its copy read on, and takes few host writes in most tests. The other watches device line 0 from reset, and only top_mig_first_line_hammer aims traffic at it. A fault that misplaces writes to other lines is caught by the read checks and the map checker alone. |
-| Mutant row 9 is waived. | It changes only the reset value of the read tracker's `id_q`, which is read only behind its entry's valid bit, so no simulation can see it. Its eqy proof did not finish one partition in 11 minutes, so it is not claimed as equivalent. |
+| Mutant row 9 is waived. | It changes only the reset value of the read tracker's `id_q`, which is read only behind its entry's valid bit, so no simulation can see it. Its eqy proof did not finish one partition in 11 minutes, and the Yosys equivalence passes did not finish their first structural step on the read path in 10 minutes, so it is not claimed as equivalent. It is one of the two waivers the requirements allow. |
 | The four scheduler rows of the mutant table were drawn on the changed RTL with the shares of the RTL before the change. | The scheduler, timing, refresh and derived-timing files were under change when the shares were computed, so their rows (27 to 30) were drawn afterwards, one each as the shares gave. The shares were not computed again. |
 | Equivalent mutants are proved with the equivalence passes of Yosys and a SymbiYosys miter, not with eqy or mcy, which the requirements name. | eqy cut the register block into 8,549 partitions and needed about 36 minutes per proof on one core, so rows 33 and 34 could not be proved in CI with it. The passes that eqy itself builds on prove them in 64 to 95 s per build. Row 32 holds only in the block, so its miter assumes that every table entry's stack is below NUM_STACKS, which bound checker assertions check in simulation only (with PWDATA held from the setup to the access phase, as APB requires and `a_pwdata_after_setup` checks). The miter's lemmas name the map's stage registers, so a rename in the RTL breaks it until it is updated. |
 | Five units have no finished layout: the address map's write and migration pipelines, the stack router, the drain and the register block. So `make pnr-report` does not give every unit's row, and release 1.0 is not declared. | The map takes whole configuration tables, about 7,000 ports, which did not fit the die edge at the platform's pin spacing. With pins on two layer pairs at one track and the clock-pin keep-out, the map's read pipeline and the migration engine met every check. The migration pipeline's detailed routing reached 10 GB and was ended by the memory limit beside other runs, and the write pipeline was stopped to free memory; neither has been run again with the keep-out. No layout was started for the stack router, the drain or the register block. The router and the register block are past 40,000 cells (70,473 and 70,853 in `make synth`); the router would be laid out at the small build's size (35,600 cells), while the register block is 54,543 cells in the small build too, since its tables do not shrink, so it needs sub-blocks. The ingress decoder and exit check are inside the two ingress path layouts. Only the layouts of this machine's current build folder are read by `make pnr-report`, and the earlier layouts of the ingress read path, the refresh tick generator, the rebalancer and the data lane are not in it. `doc/layout.rst` lists each run. |
