@@ -388,8 +388,9 @@ after detailed routing and extraction. The selection loop therefore meets 400 MH
 entries as it is, and the tracker is not pipelined further. Hold is tightest at the fast corner
 (+14.2 ps).
 
-The gate-level figures of ``make gate`` are these. They were taken with three compile jobs on a
-machine that was running a layout and other builds at the same time.
+The gate-level figures of ``make gate`` are these, from a run on the RTL of commit e126dc7. They
+were taken with three compile jobs on a machine that was running a layout and a CI run at the
+same time.
 
 .. list-table::
    :header-rows: 1
@@ -397,25 +398,24 @@ machine that was running a layout and other builds at the same time.
    * - step
      - result
    * - synthesis of ``hbc_top``, small build
-     - 527,007 cells (82,691 um²) with 384 clock gates, RAM wrappers excluded, 17 minutes wall and
-       2.2 GB peak
+     - 541,039 cells (85,371 um²) with 640 clock gates, RAM wrappers excluded, 16 minutes wall and
+       2.3 GB peak
    * - cell models against the platform's models
-     - pass, 43 cells in 46 tie variants, 24,721 compared outputs, with and without the timing
-       sections
+     - pass, 28,721 compared outputs, with and without the timing sections
    * - ``hbc_refresh_tick`` netlist against its RTL
      - pass, 200,000 cycles with 214 resets and 2,279 ticks
    * - ``hbc_gated_reg`` netlist against its RTL
      - pass, 100,000 cycles with 223 resets and 23,600 writes, and fails without
        ``--x-initial-edge``
    * - Icarus compile of the flattened netlist, then the reset run
-     - 1.9 minutes and 4.3 GB, then 1.2 minutes and 1.4 GB to run 208 cycles
+     - 1.6 minutes and 4.4 GB, then 1.1 minutes and 1.4 GB to run 208 cycles
    * - reset from unknown state
      - pass, every checked output known in reset and for 200 idle cycles after it
    * - Verilator build of the top-level testbench on the cell model
-     - 15 minutes wall and 4.0 GB peak, of which verilating took 8 minutes and 4.0 GB (209 MB of
-       C++ in 331 files)
+     - 14.5 minutes wall and 4.1 GB peak
    * - ``one_pc_single`` on the netlist
-     - pass, 1,307 cycles in 1.6 to 5.6 s
-   * - the 22 other small-build runs of the top-level test list as it stood then, on the same
-       netlist, each started by hand with ``GATE_TEST`` and not by ``make gate``
+     - pass, 1,307 cycles in 2.8 s
+   * - the 22 other small-build runs of the top-level test list as it stood then, on the netlist
+       of an earlier RTL (527,007 cells), each started by hand with ``GATE_TEST`` and not by
+       ``make gate``, and not repeated on this netlist
      - 22 of 22 pass, the longest (``bursts_directed``, 72,381 cycles) in 4 minutes

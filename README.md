@@ -109,8 +109,8 @@ counted.
 | data lane, laid out | as above | 29,547 cells and 13 macros, 5,512 um², setup +1,099 ps WC and +1,554 ps BC, hold +55 ps WC and +6 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=data_lane` with the pin settings of `doc/layout.rst` |
 | address map read pipeline, laid out | as above | 19,063 cells, 1,679 um², setup +777 ps WC and +1,407 ps BC, hold +97 ps WC and +45 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=addr_map PARAMS="HAS_DATA 0" FLOW_VARIANT=read CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` |
 | migration engine, laid out | as above | 35,766 cells (copy buffer in flops), 4,085 um², setup +925 ps WC and +1,655 ps BC, hold +84 ps WC and +30 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=migrate CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` and `CORE_UTILIZATION=30` |
-| small build from X in Icarus, control outputs known after reset | every one | met (527,007 cells with clock gates) | `make gate` |
-| small build netlist, one top-level test | passes | one_pc_single passes on the 527,007-cell netlist with its clock gates (1,307 cycles in under 4 s, after a 15-minute, 4.0 GB Verilator build) | `make gate` |
+| small build from X in Icarus, control outputs known after reset | every one | met (541,039 cells with 640 clock gates) | `make gate` |
+| small build netlist, one top-level test | passes | one_pc_single passes on the 541,039-cell netlist with its clock gates (1,307 cycles in 2.8 s, after a 14.5-minute, 4.1 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,950,168 (the ingress 98,994 per port, the PC scheduler 10,860 per PC in this flow's mapping) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +681.4 ps (stack router) | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since 30 tests were added | `bash .ci/run` |
