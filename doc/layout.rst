@@ -262,13 +262,13 @@ Each unit is laid out at the size of the build named in the table.
      - 0
      - 0
    * - ``hbc_pc_sched``
-     - 11,690
+     - 11,735
      - 0
-     - 1,669
-     - +414.3
-     - +64.4
-     - +1,291.6
-     - +35.1
+     - 1,683
+     - +404.3
+     - +79.5
+     - +1,302.0
+     - +37.0
      - 0
      - 0
    * - ``hbc_rebalancer``
@@ -312,19 +312,21 @@ Each unit is laid out at the size of the build named in the table.
      - 0
      - 0
 
-The PC scheduler was laid out again on the RTL of commit 990f4a2, with the open rows, the
-per-bank precharge rule, the oldest-request rules and the round-robin refresh slice, which is the
-scheduler RTL as it stands. Its worst setup path at the slow corner runs from the
-``sched_timing`` input to the enable of a clock gate of a refresh counter (the gate's setup check),
-and its tightest hold is at the fast corner (+35.1 ps). CTS built a gated tree under each of the 32
-gates. The layout took 47 minutes with 4 threads, beside a two-core CI run. The layout of the
-scheduler before these changes had 10,313 cells and 1,431 um², setup +455.3 ps WC, and took 49
-minutes. A first run without the gate cells met as well, with 11,937 cells, because
-the enable flops then carry their own multiplexers. The rebalancer took 69 minutes with 4 threads.
-Its worst setup path runs from the visited region to the slot bitmap, and its tightest hold is in
-the temperature synchronizer. Both were laid out on the RTL of commit 5218f15, so the rebalancer's
-layout comes before the start check of review row 22 added one term to its start. The machine ran
-other builds and a second layout at the same time.
+The PC scheduler was laid out again on the RTL of commit 014edea, which is the scheduler RTL as it
+stands, with the aged PRE freed from the bank-group ACT spacings (review row 30). Its worst setup
+path at the slow corner runs from the ``sched_timing`` input to the enable of a clock gate of a
+refresh counter (the gate's setup check), and its tightest hold is at the fast corner (+37.0 ps).
+CTS built a gated tree under each of the 32 gates. The layout took 52 minutes with 4 threads,
+beside a two-core CI run and ``make gate``. The layout on commit 990f4a2, before that change, had
+11,690 cells and 1,669 um², setup +414.3 ps WC, and took 47 minutes. The one before the open rows
+had 10,313 cells and 1,431 um², setup +455.3 ps WC, and took 49 minutes. A first run without the
+gate cells met as well, with 11,937 cells, because the enable flops then carry their own
+multiplexers.
+
+The rebalancer took 69 minutes with 4 threads. Its worst setup path runs from the visited region
+to the slot bitmap, and its tightest hold is in the temperature synchronizer. It was laid out on
+the RTL of commit 5218f15, so its layout comes before the start check of review row 22 added one
+term to its start. The machine ran other builds and a second layout at the same time.
 
 The ingress write path took 150 minutes with 4 threads, 105 of them in detailed routing, which
 peaked at 17.2 GB. It was laid out on the RTL of commit f047552, and its RTL has not changed since.

@@ -98,13 +98,13 @@ counted.
 | PC scheduler with refresh slice, cells | under 6,000 | 10,271 (missed, listed) | `make synth-pc` |
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +855.5 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 547 of 549 line points (99.6%), 732 of 736 branch points (99.5%) | `make coverage` |
-| cover points hit, none counted in reset | every one | 58 of 58 in the test plan, read from the data of the CI run below after the plan dropped the cover point of the removed early return to reads | `make coverage` |
-| formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 588 s on 2 cores in the CI run below | `make formal` |
-| mutants killed, equivalent or waived (at most 2) | 30 of 30 | 30 of 30: 29 killed, 1 waived; 695 s on 2 cores in the CI run below | `make mutants` |
+| cover points hit, none counted in reset | every one | 58 of 58 in the test plan, from the data of the CI run below | `make coverage` |
+| formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 1,030 s on 2 cores in the CI run below | `make formal` |
+| mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 1,124 s on 2 cores in the CI run below | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps | `make pnr UNIT=ingress_rd` |
 | ingress write path, laid out | as above | 55,165 cells, 7,271 um², setup +484 ps WC and +1,119 ps BC, hold +81 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=ingress_wr` with the pin settings of `doc/layout.rst` |
-| PC scheduler with refresh slice and its 32 clock gates, laid out | as above | 11,690 cells, 1,669 um², setup +414 ps WC and +1,292 ps BC, hold +64 ps WC and +35 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=pc_sched` |
+| PC scheduler with refresh slice and its 32 clock gates, laid out | as above | 11,735 cells, 1,683 um², setup +404 ps WC and +1,302 ps BC, hold +80 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=pc_sched` |
 | rebalancer, laid out | as above | 18,685 cells, 1,708 um², setup +529 ps WC and +1,420 ps BC, hold +67 ps WC and +31 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=rebalancer` with the pin settings of `doc/layout.rst` |
 | data lane, laid out | as above | 29,547 cells and 13 macros, 5,512 um², setup +1,099 ps WC and +1,554 ps BC, hold +55 ps WC and +6 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=data_lane` with the pin settings of `doc/layout.rst` |
 | address map read pipeline, laid out | as above | 19,063 cells, 1,679 um², setup +777 ps WC and +1,407 ps BC, hold +97 ps WC and +45 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=addr_map PARAMS="HAS_DATA 0" FLOW_VARIANT=read CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` |
@@ -114,7 +114,7 @@ counted.
 | full large build, cells summed over units | none | 1,950,168 (the ingress 98,994 per port, the PC scheduler 10,860 per PC in this flow's mapping) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +681.4 ps (stack router) | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since 30 tests were added | `bash .ci/run` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 56.5 minutes on 2026-12-19 at commit a93aa6b (365 passed, 1 failed, 2 known failures run), of which make test 31.2 minutes, formal 588 s and mutants 695 s. The one failure was make coverage on a cover point that the test plan still listed after the RTL dropped it; the plan was corrected afterwards and the coverage report on that run's data then passed | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 76.4 minutes on 2026-12-20 at commit e126dc7 (370 passed, 0 failed, 2 known failures run), of which make test 36.1 minutes, formal 1,030 s and mutants 1,124 s | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
@@ -154,6 +154,6 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | A refresh request can wait up to 15 cycles after a refresh run ends, and an idle bank at the refresh pointer that waits for its own timing holds every REFpb of its PC. | The scan takes one bank per cycle and requests only in a run that starts at the pointer, so the order does not depend on where the scan happened to be. The wait is up to 63 cycles, or tRFCpb for a bank that was just refreshed. Only refreshes are delayed, and the refresh bounds hold. |
 | A fault that sends host writes to a finished bucket to the old slot until the swap passes the formal migration tasks. | The formal harness moves one bucket, and with one moving bucket the map takes the new slot anyway. Only the migration benches move several buckets, and this fault was not run against them. |
 | The primitives (`hbc_fifo`, `hbc_rr_arb`, `hbc_age_matrix`, `hbc_gated_reg`, the RAM wrapper and the synchronizers) carry no bound checker of their own. | Their users' checkers and the top-level models cover them only through the units that instantiate them, so a FIFO overflow or a two-hot grant is seen only where it changes a unit's outputs. |
-| CI takes 56.5 minutes on two cores, over the half hour it aims at. | make test is 31.2 minutes of it, with the large-build top-level benches the longest (15 minutes), then mutants (11.6 minutes, 12 of them top-level) and formal (9.8 minutes, 7.3 of them the progress task). The run shared the machine with a layout on other cores. The full run was not repeated after the test plan correction. |
+| CI takes 76.4 minutes on two cores, over the half hour it aims at. | make test is 36.1 minutes of it, with the large-build top-level benches the longest (16.8 minutes), then mutants (18.7 minutes, in which the three proofs of the restored rows take 161, 193 and 176 s of job time) and formal (17.2 minutes, 8.8 of them the progress task). The run had its two cores to itself, but a layout and `make gate` ran on the other six, so memory bandwidth was shared; the previous run, beside one layout, took 56.5 minutes. |
 | The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads. | Larger models did not finish in five minutes. `model/README.md` lists what each leaves out. |
 | In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch. | Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot. |
