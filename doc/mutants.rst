@@ -574,6 +574,11 @@ and 34, from lines 286 and 479 of ``hbc_regs.sv``). Row 31 is now killed by a ne
 Cost
 ----
 
+The 34 rows of the present table took 1,124 s of wall time in the two-core CI run at commit
+e126dc7 (``JOBS=2``, after ``make test`` had filled the ccache), with the other six cores of the
+machine running a layout and ``make gate``. There the three proofs of rows 32 to 34 took 161, 193
+and 176 s each.
+
 The 26 rows of this table took 2,304 s of wall time with ``JOBS=2`` (2,737 s of user CPU time),
 on a machine with no ccache installed and a load of about 14 from other work. There a top-level
 mutant took 209 to 317 s and a unit-bench mutant 20 to 78 s. The table has 12 top-level rows and
