@@ -116,7 +116,7 @@ an expression. It leaves out comments, declarations, ports, typedef bodies, ``lo
 ``parameter`` lines and connections of a bare signal name. The checkers in ``rtl/chk`` are never
 drawn.
 
-The 30 rows are shared among the files in proportion to their lines. Every file with ten or more
+The 30 drawn rows are shared among the files in proportion to their lines. Every file with ten or more
 lines gets one row first, which takes 27 rows. The remaining three go one each to the files with
 the largest remainder of their proportional share (30 times the file's lines over 2,480) after the
 rows already given, which are ``hbc_regs.sv``, ``hbc_ingress_rd.sv`` and ``hbc_migrate.sv``. The
@@ -565,7 +565,9 @@ The table has been drawn three times, and each draw replaced the rows of the one
 * The present table (commit 1527666) was drawn by file with the AES-CTR stream above on the RTL of
   commit f047552, and its four scheduler rows on the RTL of commit 990f4a2.
 
-No row of the present table was drawn again or rewritten after it was run. The four open rows of
+No row of the present table was drawn again, and no fault was rewritten after it was run. The
+old and new text of row 30 follow its line through the Verible formatting of the RTL, which
+changed only the blanks before its ``=``. The four open rows of
 the first table are back as rows 31 to 34, each with its original fault. Every one of their lines
 still reads as it did, at the same line (rows 31 and 32) or a few lines further down (rows 33
 and 34, from lines 286 and 479 of ``hbc_regs.sv``). Row 31 is now killed by a new test, and rows

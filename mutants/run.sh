@@ -370,7 +370,7 @@ mkdir -p "$out"
 ids=$(rows | awk -F'\t' '$1 != "" {print $1}')
 [ -n "${MUTANTS:-}" ] && ids=$MUTANTS
 table_faults=$(check_table "$([ -z "${MUTANTS:-}" ] && echo 1)")
-[ "${MUTANT_PARTIAL:-0}" = "1" ] && echo "mutants: MUTANT_PARTIAL=1, a table of fewer than 30 rows is accepted"
+[ "${MUTANT_PARTIAL:-0}" = "1" ] && echo "mutants: MUTANT_PARTIAL=1, a table of fewer than 30 drawn rows is accepted"
 
 # An equivalent row is proved and never simulated, so it needs no unmutated bench. The top-level
 # mutants and the proofs take longest and start first.
