@@ -62,7 +62,7 @@ covers the finding. Test names are those printed by ``make test`` unless a make 
      - One map pipeline per port carries one line per cycle, but the bandwidth target needs 0.9 reads and 0.45 writes per cycle, so reads top out at 0.67.
      - high
      - A read and a write map pipeline per port, each with its own table read port, and one more for migration.
-     - perf_full (R 0.914 to 0.930 beats per cycle per port)
+     - perf_full (R 0.919 to 0.923 beats per cycle per port)
    * - 10
      - In-order return FIFO drains from 16 lanes into 4 ports cap each port near 0.88 lines per cycle through head-of-line blocking.
      - high
@@ -72,17 +72,17 @@ covers the finding. Test names are those printed by ``make test`` unless a make 
      - A scheduler with per-bank open-row registers and per-entry age counters comes to about 7,000 cells against 6,000.
      - high
      - An open bit per bank, a new entry's row hit inferred from queued hit entries, and one age counter for the oldest entry.
-     - ``make synth-pc``: 8,937 cells, target missed, listed as a known issue
+     - ``make synth-pc``: 10,271 cells, target missed, listed as a known issue
    * - 12
      - Stage 2 held the lane's cross-PC round-robin and its grant fan-out, about 2.75 ns against 2.5 ns.
      - high
      - The lane arbitrates on registered stage-1 candidate flags and returns a registered grant that stage 2 only ANDs in.
-     - ``make synth-pc``: +742.9 ps at the slow corner. ``make synth`` has not been run again since the scheduler redesign
+     - ``make synth-pc``: +855.5 ps at the slow corner, and ``make synth`` +681.4 ps over every unit
    * - 13
      - Under uniformly random reads the share that finds its bank refreshing equals the refresh duty (about 8% at the hot rate with HBM3-class tRFCpb), so at light load p99 rises by about 20% to 30%.
      - high
      - No scheduling order removes it. Refresh goes to idle banks and ready reads return oldest first. The target is checked on the bandwidth workload and at half and 0.4 load, and the partial-load misses are listed as known issues.
-     - perf_full (p99 +2.8%, checked), perf_half_p99 (+21%) and refresh_spread_p99 (+34% at 0.4 load), both listed as known failures
+     - perf_full (p99 -5.7%, checked), perf_half_p99 (+26.9%) and refresh_spread_p99 (+34.2% at 0.4 load and +15.6% at 0.7 load in the large build), both listed as known failures
 
 Later review cases
 ------------------
@@ -134,7 +134,7 @@ against the RTL of that time. The last column names what covers it now.
      - The scheduler area budget gave the per-bank state 960 cells. Sixteen 6-bit counters with their loads alone map to 934, so the line was about 260 cells low, and the whole structure came to about 7,800 cells against the 6,000 requirement.
      - high
      - The split was corrected. No structure that keeps every feature and resets all control state was found under 6,000, so the target is listed as missed.
-     - ``make synth-pc`` (8,937 cells)
+     - ``make synth-pc`` (10,271 cells)
    * - 21
      - A host holds RREADY low and sends 140 one-line reads. The interface text held AR until every line of the burst had a tracker entry, so it promised 128 AR handshakes. The port took 135, because three bursts wait in the AR FIFO and the decode register ahead of the tracker, and a line's entry is freed once its beats are in the four-beat R output queue.
      - low
@@ -154,7 +154,7 @@ against the RTL of that time. The last column names what covers it now.
      - The open-row and batch parts of the scheduler were budgeted at 850 cells. An independent recompute from prototypes of each part in this flow found about 1,310, because the enqueue open-row check and the ACT row compare cost 1.5 to 1.8 times their calibration sums in context, and found that the levers listed (binary bank compares, the enqueue registered a cycle later, a duplicated pick register) cannot bring the structure under 6,000 cells.
      - high
      - The budget section was corrected to the measured figures. The target stays listed as missed, with the queue, age matrix and selection as the part that holds it up.
-     - ``make synth-pc`` (9,777 cells)
+     - ``make synth-pc`` (10,271 cells)
    * - 25
      - The oldest entry is an aged miss of bank b and younger aged hits of b keep arriving. Stage 2 prefers a column command, so each time b is ready for a row command an aged hit takes the column bus, and in the next cycle b is masked by that command. With the age cap at 48 or less and refresh off the oldest entry never issues, and with refresh on it waits for the forced refresh.
      - high
@@ -184,4 +184,4 @@ against the RTL of that time. The last column names what covers it now.
      - Two aged reads miss in banks of one bank group, the older one's bank open, and an ACT of that group has just gone. Stage 2 asked the group's ACT readiness (tRRD_S, tRRD_L, tFAW) of every row command, so the older read's PRE waited out tRRD_L while a younger aged read of another group took the row bus first (sched_age_order, large seeds 6 and 34 outside the list).
      - medium
      - While any entry is aged, the PRE of a miss to an open bank no longer waits for its group's ACT readiness. Outside aged mode row eligibility is unchanged. Freeing every PRE from the group spacings also lowered refresh-off latency and moved small.refresh_spread_p99 past its 15% bound, so only the aged case was taken.
-     - sched_age_order (seeds 1 to 40 on both builds, the checker now with the oldest request's bank and direction holds that the interface specification states)
+     - sched_age_order (seeds 1 to 40 on the large build, the checker now with the oldest request's bank and direction holds that the interface specification states)
