@@ -133,7 +133,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | After a block reset the refresh credits restart at zero, so the DRAM's refresh allowance is not kept across a block reset. | The DRAM is not reset, and the block cannot know what it owed before the reset. Refreshes owed then, and those of the reset and its 1,024 recovery cycles, are not paid back, so a bank can pass its postponement allowance and data kept in the DRAM across a block reset can lose its retention margin. |
 | With a tick period under 8 x tRFCpb more forced REFabs occur. | The two shared refresh timers allow two REFpbs in flight per PC. |
 | A bank that a row-hit stream keeps busy is refreshed only by forced REFabs, which stop the whole PC for tRFCab. | Per-bank refresh takes idle banks only, as the refresh engine of the requirements is written, so a bank with queued requests is never chosen and reaches its postponement limit. In row_hit_refresh_due every one of the 10 refreshes of the streamed bank was a REFab, in both builds. Closing that bank early for a REFpb was not built. |
-| Write batches are short under random traffic. | perf_full averages 1.71 WRs per write batch (1.54 to 1.87 per PC), because the write mode returns to reads as soon as a read is eligible above the low watermark. The bandwidth target is met with it, and no figure of the requirements bounds the batch length, so the test reports it without a bound. |
+| Write batches are short under random traffic. | perf_full averages 1.71 WRs per write batch (1.54 to 1.87 per PC), because the scheduler also enters write mode whenever no read is eligible, often with only a few writes queued, and returns to reads at the low watermark (2 queued writes in the large build). The bandwidth target is met with it, and no figure of the requirements bounds the batch length, so the test reports it without a bound. |
 | The crossing to the hot rate with every bank at its postponement limit is reached only with the limit lowered. | top_mig_hot_at_postpone_limit sets the postponement limit to 1 (and then 2), which puts all 512 banks at the limit in 5 of 20 crossings. At the reset limit of 8 traffic never holds every bank that long, so the crossing at the full limit is not run. |
 | Formal depth is short of some cases. | The migration proofs start after a simulated reset and software start, in a region of two lines per bucket (below the smallest size the register block takes) that moves one bucket into the only hole of a full region. With any host traffic they end at step 12, after the first copy read and before its copy write. The copy write, host requests after it and the table swap (step 20) are reached at depth 22 only with one host write or one host read in the run, so write_before_copy_to_old and read_before_copy_to_old, which compare two host requests, stop at step 12. A walk over several moving buckets is checked in simulation only. The scheduler proofs are bounded: timing, recovery and refresh allowance at depth 36 (one pair of ticks), issue, address and same-line order at depth 16, the internal invariants at depth 18, and the scheduler is proved with 4 banks, not 16. The oldest request's service bound is checked in formal only at the smallest timings (63 cycles, depth 74, `formal_sched_progress`). At other timings it is checked in simulation only. |
 | The postponement limit holds only while REF_TREFI / 2 is at least tRFCab and the forced refresh time F, and the block does not check the timing registers against it. | The interface specification (Refresh) gives F = NUM_BANKS + 1 + max(tRFCpb, tRREFD, tRC, tRP + max(tRAS, tRCD, WL + 2 + tWR, tRTP)), 81 cycles at the reset values against a hot period of 780. The formal run with every timing free that broke the limit (REF_TREFI 32, tWR 3, tRP 4) has F = 18 with its 4 banks. sched_forced_refresh_time keeps the limit with F equal to the hot period and breaks it one cycle past, for every term but tRFCpb. Since a REFpb that takes a bank off the limit cancels the forced refresh, the tRFCpb profile reaches 45 of its 48 cycles and no REFab at the bound, so that term of F is no longer shown to be reached. Settings that only just meet the rule leave few cycles for column commands. |
