@@ -7,7 +7,7 @@ JOBS        ?= $(shell nproc)
 COVERAGE    ?= 1
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth-pc synth pnr pnr-report gate model clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth-pc synth pnr pnr-all pnr-report gate model clean
 
 all: lint test elab
 
@@ -68,6 +68,10 @@ pnr:
 
 pnr-report:
 	python3 syn/pnr_report.py $(BUILD_DIR)/pnr
+
+pnr-all:
+	mkdir -p $(BUILD_DIR)
+	NUM_CORES=$(NUM_CORES) bash syn/pnr_all.sh
 
 gate:
 	bash syn/gate.sh $(BUILD_DIR)/gate

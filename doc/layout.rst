@@ -27,8 +27,11 @@ Running
      - the same for another unit or build
    * - ``make pnr UNIT=addr_map PARAMS="MIGRATION 1 HAS_DATA 1" FLOW_VARIANT=migrate``
      - a parameter variant, kept apart from the default run by its flow variant
+   * - ``make pnr-all``
+     - every layout of ``syn/pnr/units.txt`` one after another, then ``make pnr-report``
    * - ``make pnr-report``
-     - one line per finished layout, failing on any missing report
+     - one line per layout of ``syn/pnr/units.txt`` and per other run found, failing on any layout
+       or report that is missing
    * - ``make gate``
      - gate-level synthesis of the small build, its reset check in Icarus and one top-level test
 

@@ -67,12 +67,24 @@ def unit_figures(work, unit, variant):
     }
 
 
+def listed_layouts(path):
+    layouts = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) < 3:
+            raise SystemExit(f"pnr-report: unparsed line '{line}' in {path}")
+        layouts.append((fields[0], fields[1]))
+    return layouts
+
+
 def main():
     work = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
-    runs = sorted(work.glob("logs/asap7/*/*"))
-    if not runs:
-        print(f"pnr-report: no layout under {work}")
-        return 1
+    units = Path(sys.argv[2] if len(sys.argv) > 2 else Path(__file__).parent / "pnr" / "units.txt")
+    layouts = listed_layouts(units)
+    found = sorted((run.parent.name, run.name) for run in work.glob("logs/asap7/*/*"))
+    layouts += [run for run in found if run not in layouts]
 
     header = f"{'unit':<22} {'cells':>8} {'macros':>6} {'area_um2':>10}"
     for corner in CORNERS:
@@ -81,9 +93,12 @@ def main():
     print(header)
 
     failures = 0
-    for run in runs:
-        unit, variant = run.parent.name, run.name
+    for unit, variant in layouts:
         name = unit if variant == "base" else f"{unit}/{variant}"
+        if (unit, variant) not in found:
+            print(f"{name:<22} FAIL no layout under {work}")
+            failures += 1
+            continue
         try:
             figures = unit_figures(work, unit, variant)
         except MissingReport as error:
@@ -104,7 +119,7 @@ def main():
         if not met:
             failures += 1
 
-    print(f"pnr-report: {len(runs) - failures} met, {failures} failed (slack in ps)")
+    print(f"pnr-report: {len(layouts) - failures} met, {failures} failed (slack in ps)")
     return 1 if failures else 0
 
 
