@@ -205,6 +205,12 @@ An access to an unmapped address, a write to a read-only register and a refused 
 PSLVERR, and a refused write changes nothing. Unmapped reads return 0.
 Byte strobes are not supported; every write is a full word.
 
+PREADY is high while the block is in reset. With r the first edge at which ``rst_n`` is sampled high
+after a reset, the register block changes first at edge r + 2. An access whose setup phase ends at
+or before edge r + 1, or which is in its access phase when ``rst_n`` falls, completes with PSLVERR
+and PRDATA 0 and changes nothing. This includes an EXTENT or OWNER write that is holding PREADY low,
+which completes at the first edge after ``rst_n`` falls without its new value.
+
 Register map
 ~~~~~~~~~~~~
 
@@ -369,14 +375,20 @@ device granules that the build lacks are unmapped.
      - RW
      - [6:0] slot, [8] stack (0)
 
-Counters are 32 bits wide, reset to 0 and wrap. The C header ``sw/include/hbc_regs.h`` gives every
-offset, field and reset value.
+Counters are 32 bits wide, reset to 0 and wrap. Every event is counted, and the events of several
+ports or PCs in one cycle are added together. A REFpb or REFab registered at edge n is counted at
+edge n + 3. An error counts in CNT_ISO_ERR or CNT_REGION_ERR two edges after it reaches the error
+log. The C header ``sw/include/hbc_regs.h`` gives every offset, field and reset value.
 
 Refused writes
 ~~~~~~~~~~~~~~
 
 * Locked registers (0x100 to 0x188) are refused while any ``hbm_phy_ready`` input is high, so DRAM
-  timing never changes under traffic.
+  timing never changes under traffic. The ``hbm_phy_ready`` inputs at the edge that ends the access
+  phase decide, which is the edge at which an accepted write takes effect (edge n). The PC schedulers
+  use a new TIM value for commands registered from edge n + 2, and a spacing that starts before that
+  lasts at least the smaller of the old and new values. For the new value to hold for every command,
+  ``hbm_phy_ready`` must therefore also be low at edge n + 1.
 * REGION_BASE, REGION_STACK_BASE and REGION_SHARE of an enabled region are refused. A REGION_CFG write
   with enable clear to an enabled region disables it and leaves its size as it was, whatever the
   write's size field holds, and one with enable set is refused. REGION_CFG of MIG_REGION is refused
@@ -439,7 +451,8 @@ Error log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The first error after ERR_STATUS was last zero is held in ERR_INFO and ERR_ADDR (the burst's AxADDR).
-Later errors set their ERR_STATUS bit and bit 8.
+Later errors set their ERR_STATUS bit and bit 8. Clearing ERR_STATUS leaves ERR_INFO and ERR_ADDR as
+they are until the next first error is taken.
 
 Each port passes its errors to the log one per cycle. Its four sources (burst errors of the read and
 write channels, revoked or region lines of each) take turns in round-robin order. After reset the
@@ -460,7 +473,18 @@ change at that edge.
 
 INT_STATUS bit 0 is set by every error, bit 1 when a migration completes, bit 2 when a start is
 refused, and bit 3 when the rebalancer leaves a region for lack of a free slot. ``irq`` is high while
-any bit of INT_STATUS and INT_ENABLE is set in both. It is registered.
+any bit of INT_STATUS and INT_ENABLE is set in both. It is registered, so a change of either at edge
+n shows on ``irq`` from edge n + 1.
+
+A W1C write and new events can meet at the edge that ends the write's access phase. The write's
+clear is applied first and the new events are then added, so a set wins over a clear and no error or
+interrupt is lost:
+
+* An INT_STATUS bit whose event comes at that edge stays set, even if the write clears it.
+* ERR_STATUS bits of the new errors are set. If ERR_STATUS is zero after the clear, the new error of
+  the lowest port is taken as the first error, and bit 8 is set only if more than one error reaches
+  the log at that edge. Otherwise the new errors also set bit 8, and ERR_INFO and ERR_ADDR keep the
+  error they hold.
 
 Address mapping
 ---------------
