@@ -529,15 +529,23 @@ MIG_CTRL writes are refused from then on. In automatic mode the migration runs, 
 reads 1, from the cycle of the rebalancer's start, which is the cycle after its 64th staging write.
 A REGION_CFG write to MIG_REGION whose access phase is in that cycle is refused, like every later
 one until the migration ends. The start check reads the 64 entries one per cycle, so a refused start
-keeps busy set for about 70 cycles. The result code in MIG_STATUS[2:1] and INT_STATUS bit 2 are
-valid once busy has cleared, so software polls busy.
+keeps busy set for about 70 cycles. The result code in MIG_STATUS[2:1] is valid once busy has
+cleared, so software polls busy. INT_STATUS bit 2 of a refused start, like bit 1 of a completed
+migration, is set at the edge after the one at which busy clears.
+
+The refusals end with busy. A STAGING, MIG_REGION or MIG_CTRL write, and a TABLE or REGION_CFG write
+to MIG_REGION, is refused for the migration if its access phase ends at or before the edge at which
+busy clears. A write whose access phase ends at a later edge is subject only to its other rules
+(see Refused writes).
 
 The engine copies the moving buckets one at a time, lowest index first, and each bucket line by line
 from offset 0 upwards, at a rate set by MIG_RATE. It holds host requests to the lines being copied.
-When the last bucket is done, the staging table becomes the region's current table in one cycle, the
-staging table keeps the same contents, MIG_STATUS busy clears and INT_STATUS bit 1 is set. The move is
-invisible to hosts. No write is lost or duplicated, and a read returns what it would have returned
-without the migration. CNT_MIG_LINES counts lines copied.
+When the last bucket is done, the staging table becomes the region's current table at one edge
+(edge w), and the staging table keeps the same contents. MIG_STATUS busy clears at edge w + 2 and
+INT_STATUS bit 1 is set at edge w + 3. A TABLE write to MIG_REGION cannot meet the swap, because it
+is refused until busy clears. A TABLE read whose setup phase ends at edge w + 1 or later returns the
+new entry, which covers every read made after busy is seen clear. The move is invisible to hosts. No write is lost or duplicated, and a read
+returns what it would have returned without the migration. CNT_MIG_LINES counts lines copied.
 
 In automatic mode the rebalancer visits the enabled regions in turn. While one stack is hot and
 another is not, it moves up to REBAL_CTRL.step entries of the region from the hot stack to the
