@@ -138,6 +138,9 @@ checked when it is decoded, at or after its address handshake, against the table
 * Each illegal burst sets ERR_STATUS bit 0, counts in CNT_ISO_ERR and is logged as the first error if
   none is held.
 
+Extent entries of one port or of several ports may name the same device granule. Only the owner's
+bursts pass, and two host granules of the owner that name one device granule reach the same lines.
+
 A legal line has the device line address {device granule, addr[27:6]}. The line must also fall in an
 enabled region (see Address mapping). A line outside every enabled region is not read or written.
 Its read beats return DECERR with zero data, and a write burst with such a line returns DECERR while
@@ -510,7 +513,19 @@ lines share a location. The global PC index at the ports is stack x PCS_PER_STAC
 Software must write a region's tables, stack bases and shares while the region is disabled, then
 enable it. The slot budget is the capacity reserved for the region on a stack, in slots of
 2^(size-6) lines. Slots run from 0 to 127, so a budget above 128 acts as 128. Slots of different
-regions must not overlap, and the block does not check overlap.
+regions must not overlap, and two entries of one region's table must not name the same slot on one
+stack either. The block checks neither for TABLE writes. The lines of such slots share DRAM
+locations, so the results are undefined. A migration's start check refuses a staging table whose
+entries share a slot (see Migration).
+
+A line that the address map took before its region was disabled completes normally. The map reads
+the region's REGION_BASE and size, then its table entry, then its REGION_STACK_BASE and size again,
+each in its own cycle, so if any of them is written while the line is in flight the line can be
+placed by a mix of old and new values and land anywhere on its stack, in another region's slots too.
+The block does not check this. To avoid it, software makes an EXTENT or OWNER write (rewriting an
+entry with its own value is enough) after the disable and before it rewrites the region. That write
+completes only once no line is in flight (see Extent and owner writes), and every line that the map
+takes after the disable finds the region disabled.
 
 Migration
 ---------
@@ -857,8 +872,9 @@ Where requests meet
 -------------------
 
 Same host, same line
-  Writes take effect in AW order. A read whose AR handshake comes after the B of a write sees that
-  write. A read and a write that are in flight together may see either order. The read returns the
+  A line here is a device line. Two host addresses of one port whose extent entries name the same
+  device granule reach the same device lines, so they meet as one line. Writes take effect in AW
+  order. A read whose AR handshake comes after the B of a write sees that write. A read and a write that are in flight together may see either order. The read returns the
   line as it stood after some prefix of that line's writes in AW order, containing at least every
   write whose B came before the read's AR and at most the writes whose AW came before the read's
   beat. The same holds per line segment within a burst.
@@ -891,8 +907,9 @@ Table and register writes during traffic
   extent or owner write, the lines of such a burst are checked one by one at the ingress exit against
   the tables of that cycle, and the write itself waits for every line already past an exit (see
   Extent and owner writes). Lines already past the region match complete normally when their region
-  is disabled. Tables and region geometry of an enabled region cannot be written, and locked
-  registers cannot be written while a PHY is ready, so neither can change under traffic.
+  is disabled, and are placed as Address mapping states. Tables and region geometry of an enabled
+  region cannot be written, and locked registers cannot be written while a PHY is ready, so neither
+  can change under traffic.
 
 Reset in mid-operation
   See Clock and reset. The testbench checks that every response after reset matches the model with

@@ -142,7 +142,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | Five units have no finished layout: the address map's write and migration pipelines, the stack router, the drain and the register block. So `make pnr-report` does not give every unit's row, and release 1.0 is not declared. | The map takes whole configuration tables, about 7,000 ports, which did not fit the die edge at the platform's pin spacing. With pins on two layer pairs at one track and the clock-pin keep-out, the map's read pipeline and the migration engine met every check. The migration pipeline's detailed routing reached 10 GB and was ended by the memory limit beside other runs, and the write pipeline was stopped to free memory; neither has been run again with the keep-out. No layout was started for the stack router, the drain or the register block. The router and the register block are past 40,000 cells (70,473 and 70,853 in `make synth`); the router would be laid out at the small build's size (35,600 cells), while the register block is 54,543 cells in the small build too, since its tables do not shrink, so it needs sub-blocks. The ingress decoder and exit check are inside the two ingress path layouts. Only the layouts of this machine's current build folder are read by `make pnr-report`, and the earlier layouts of the ingress read path, the refresh tick generator, the rebalancer and the data lane are not in it. `doc/layout.rst` lists each run. |
 | The gate-level run in Verilator is two-valued. | Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run. |
 | The migration map pipeline has no swap tail. | A request that read its entries in the cycle before the swap leaves with the old current entry. This is safe only because the engine never has a copy request in the map at a swap, so the re-read of the migration pipeline is not tested. |
-| The placement of a line in flight when its region is disabled and its table rewritten is not specified. | The line completes normally and is placed by the new table. |
+| A line in flight when its region is disabled can be misplaced, in another region's slots too, if the region's base, size, stack bases or table are written before it completes. | Each map stage reads the region's configuration in its own cycle, and the block does not check this. The interface specification (Address mapping) gives the result as undefined and the EXTENT or OWNER write that software makes first to avoid it. |
 | An EXTENT or OWNER write has no bound on its PREADY wait once PC queues are loaded, and waits as long as a PHY is down if a line in flight targets a full queue. | The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 9 cycles in the large build. APB allows the wait, but a bus watchdog could fire on it. |
 | A burst that is both malformed and aimed at another host's extent is logged as a protocol error only. | The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe. |
 | The ingress read tracker's oldest-first R pick is approximate. | The pick rotates from just past the youngest entry, so an old entry that the allocator skipped can lose to a younger one. |
