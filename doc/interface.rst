@@ -862,6 +862,15 @@ rules above allow, and in either direction. The switch to writes on an aged writ
 while no read is aged, and the switch to reads on an aged read only while no write is aged. With
 both aged the mode holds.
 
+Outside the age cap (no entry of the queue aged) the PC issues at most one command from its queue
+per cycle. It is a column command of the mode's direction when a row hit may take one, and
+otherwise the PRE or ACT of a miss of either direction. Among the requests that may take that
+command in the cycle, the one enqueued first is chosen. Whether a request may is decided partly from
+the queue state of the cycle before, so a request whose row has just opened or whose bank has just
+become ready can be passed over for a cycle. Beyond same-line order, the preference for column
+commands and the precharge rule, the order is free, including that of an older miss and a younger
+hit of another bank.
+
 The age cap is internal. The cycle in which a request enters its PC queue is not seen at the ports,
 and we give no bound in cycles on the wait of a queued request, because an aged request still waits
 for older aged requests, its bank's timing, forced refreshes and ``hbm_phy_ready``. At the ports the
