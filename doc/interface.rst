@@ -138,6 +138,9 @@ checked when it is decoded, at or after its address handshake, against the table
 * Each illegal burst sets ERR_STATUS bit 0, counts in CNT_ISO_ERR and is logged as the first error if
   none is held.
 
+Extent entries of one port or of several ports may name the same device granule. Only the owner's
+bursts pass, and two host granules of the owner that name one device granule reach the same lines.
+
 A legal line has the device line address {device granule, addr[27:6]}. The line must also fall in an
 enabled region (see Address mapping). A line outside every enabled region is not read or written.
 Its read beats return DECERR with zero data, and a write burst with such a line returns DECERR while
@@ -204,6 +207,12 @@ setup phase ends at edge n + 1 or later, and a read right after a write returns 
 An access to an unmapped address, a write to a read-only register and a refused write complete with
 PSLVERR, and a refused write changes nothing. Unmapped reads return 0.
 Byte strobes are not supported; every write is a full word.
+
+PREADY is high while the block is in reset. With r the first edge at which ``rst_n`` is sampled high
+after a reset, the register block changes first at edge r + 2. An access whose setup phase ends at
+or before edge r + 1, or which is in its access phase when ``rst_n`` falls, completes with PSLVERR
+and PRDATA 0 and changes nothing. This includes an EXTENT or OWNER write that is holding PREADY low,
+which completes at the first edge after ``rst_n`` falls without its new value.
 
 Register map
 ~~~~~~~~~~~~
@@ -369,14 +378,20 @@ device granules that the build lacks are unmapped.
      - RW
      - [6:0] slot, [8] stack (0)
 
-Counters are 32 bits wide, reset to 0 and wrap. The C header ``sw/include/hbc_regs.h`` gives every
-offset, field and reset value.
+Counters are 32 bits wide, reset to 0 and wrap. Every event is counted, and the events of several
+ports or PCs in one cycle are added together. A REFpb or REFab registered at edge n is counted at
+edge n + 3. An error counts in CNT_ISO_ERR or CNT_REGION_ERR two edges after it reaches the error
+log. The C header ``sw/include/hbc_regs.h`` gives every offset, field and reset value.
 
 Refused writes
 ~~~~~~~~~~~~~~
 
 * Locked registers (0x100 to 0x188) are refused while any ``hbm_phy_ready`` input is high, so DRAM
-  timing never changes under traffic.
+  timing never changes under traffic. The ``hbm_phy_ready`` inputs at the edge that ends the access
+  phase decide, which is the edge at which an accepted write takes effect (edge n). The PC schedulers
+  use a new TIM value for commands registered from edge n + 2, and a spacing that starts before that
+  lasts at least the smaller of the old and new values. For the new value to hold for every command,
+  ``hbm_phy_ready`` must therefore also be low at edge n + 1.
 * REGION_BASE, REGION_STACK_BASE and REGION_SHARE of an enabled region are refused. A REGION_CFG write
   with enable clear to an enabled region disables it and leaves its size as it was, whatever the
   write's size field holds, and one with enable set is refused. REGION_CFG of MIG_REGION is refused
@@ -439,7 +454,8 @@ Error log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The first error after ERR_STATUS was last zero is held in ERR_INFO and ERR_ADDR (the burst's AxADDR).
-Later errors set their ERR_STATUS bit and bit 8.
+Later errors set their ERR_STATUS bit and bit 8. Clearing ERR_STATUS leaves ERR_INFO and ERR_ADDR as
+they are until the next first error is taken.
 
 Each port passes its errors to the log one per cycle. Its four sources (burst errors of the read and
 write channels, revoked or region lines of each) take turns in round-robin order. After reset the
@@ -460,7 +476,18 @@ change at that edge.
 
 INT_STATUS bit 0 is set by every error, bit 1 when a migration completes, bit 2 when a start is
 refused, and bit 3 when the rebalancer leaves a region for lack of a free slot. ``irq`` is high while
-any bit of INT_STATUS and INT_ENABLE is set in both. It is registered.
+any bit of INT_STATUS and INT_ENABLE is set in both. It is registered, so a change of either at edge
+n shows on ``irq`` from edge n + 1.
+
+A W1C write and new events can meet at the edge that ends the write's access phase. The write's
+clear is applied first and the new events are then added, so a set wins over a clear and no error or
+interrupt is lost:
+
+* An INT_STATUS bit whose event comes at that edge stays set, even if the write clears it.
+* ERR_STATUS bits of the new errors are set. If ERR_STATUS is zero after the clear, the new error of
+  the lowest port is taken as the first error, and bit 8 is set only if more than one error reaches
+  the log at that edge. Otherwise the new errors also set bit 8, and ERR_INFO and ERR_ADDR keep the
+  error they hold.
 
 Address mapping
 ---------------
@@ -486,7 +513,19 @@ lines share a location. The global PC index at the ports is stack x PCS_PER_STAC
 Software must write a region's tables, stack bases and shares while the region is disabled, then
 enable it. The slot budget is the capacity reserved for the region on a stack, in slots of
 2^(size-6) lines. Slots run from 0 to 127, so a budget above 128 acts as 128. Slots of different
-regions must not overlap, and the block does not check overlap.
+regions must not overlap, and two entries of one region's table must not name the same slot on one
+stack either. The block checks neither for TABLE writes. The lines of such slots share DRAM
+locations, so the results are undefined. A migration's start check refuses a staging table whose
+entries share a slot (see Migration).
+
+A line that the address map took before its region was disabled completes normally. The map reads
+the region's REGION_BASE and size, then its table entry, then its REGION_STACK_BASE and size again,
+each in its own cycle, so if any of them is written while the line is in flight the line can be
+placed by a mix of old and new values and land anywhere on its stack, in another region's slots too.
+The block does not check this. To avoid it, software makes an EXTENT or OWNER write (rewriting an
+entry with its own value is enough) after the disable and before it rewrites the region. That write
+completes only once no line is in flight (see Extent and owner writes), and every line that the map
+takes after the disable finds the region disabled.
 
 Migration
 ---------
@@ -505,15 +544,23 @@ MIG_CTRL writes are refused from then on. In automatic mode the migration runs, 
 reads 1, from the cycle of the rebalancer's start, which is the cycle after its 64th staging write.
 A REGION_CFG write to MIG_REGION whose access phase is in that cycle is refused, like every later
 one until the migration ends. The start check reads the 64 entries one per cycle, so a refused start
-keeps busy set for about 70 cycles. The result code in MIG_STATUS[2:1] and INT_STATUS bit 2 are
-valid once busy has cleared, so software polls busy.
+keeps busy set for about 70 cycles. The result code in MIG_STATUS[2:1] is valid once busy has
+cleared, so software polls busy. INT_STATUS bit 2 of a refused start, like bit 1 of a completed
+migration, is set at the edge after the one at which busy clears.
+
+The refusals end with busy. A STAGING, MIG_REGION or MIG_CTRL write, and a TABLE or REGION_CFG write
+to MIG_REGION, is refused for the migration if its access phase ends at or before the edge at which
+busy clears. A write whose access phase ends at a later edge is subject only to its other rules
+(see Refused writes).
 
 The engine copies the moving buckets one at a time, lowest index first, and each bucket line by line
 from offset 0 upwards, at a rate set by MIG_RATE. It holds host requests to the lines being copied.
-When the last bucket is done, the staging table becomes the region's current table in one cycle, the
-staging table keeps the same contents, MIG_STATUS busy clears and INT_STATUS bit 1 is set. The move is
-invisible to hosts. No write is lost or duplicated, and a read returns what it would have returned
-without the migration. CNT_MIG_LINES counts lines copied.
+When the last bucket is done, the staging table becomes the region's current table at one edge
+(edge w), and the staging table keeps the same contents. MIG_STATUS busy clears at edge w + 2 and
+INT_STATUS bit 1 is set at edge w + 3. A TABLE write to MIG_REGION cannot meet the swap, because it
+is refused until busy clears. A TABLE read whose setup phase ends at edge w + 1 or later returns the
+new entry, which covers every read made after busy is seen clear. The move is invisible to hosts. No write is lost or duplicated, and a read
+returns what it would have returned without the migration. CNT_MIG_LINES counts lines copied.
 
 In automatic mode the rebalancer visits the enabled regions in turn. While one stack is hot and
 another is not, it moves up to REBAL_CTRL.step entries of the region from the hot stack to the
@@ -815,6 +862,15 @@ rules above allow, and in either direction. The switch to writes on an aged writ
 while no read is aged, and the switch to reads on an aged read only while no write is aged. With
 both aged the mode holds.
 
+Outside the age cap (no entry of the queue aged) the PC issues at most one command from its queue
+per cycle. It is a column command of the mode's direction when a row hit may take one, and
+otherwise the PRE or ACT of a miss of either direction. Among the requests that may take that
+command in the cycle, the one enqueued first is chosen. Whether a request may is decided partly from
+the queue state of the cycle before, so a request whose row has just opened or whose bank has just
+become ready can be passed over for a cycle. Beyond same-line order, the preference for column
+commands and the precharge rule, the order is free, including that of an older miss and a younger
+hit of another bank.
+
 The age cap is internal. The cycle in which a request enters its PC queue is not seen at the ports,
 and we give no bound in cycles on the wait of a queued request, because an aged request still waits
 for older aged requests, its bank's timing, forced refreshes and ``hbm_phy_ready``. At the ports the
@@ -825,8 +881,9 @@ Where requests meet
 -------------------
 
 Same host, same line
-  Writes take effect in AW order. A read whose AR handshake comes after the B of a write sees that
-  write. A read and a write that are in flight together may see either order. The read returns the
+  A line here is a device line. Two host addresses of one port whose extent entries name the same
+  device granule reach the same device lines, so they meet as one line. Writes take effect in AW
+  order. A read whose AR handshake comes after the B of a write sees that write. A read and a write that are in flight together may see either order. The read returns the
   line as it stood after some prefix of that line's writes in AW order, containing at least every
   write whose B came before the read's AR and at most the writes whose AW came before the read's
   beat. The same holds per line segment within a burst.
@@ -859,8 +916,9 @@ Table and register writes during traffic
   extent or owner write, the lines of such a burst are checked one by one at the ingress exit against
   the tables of that cycle, and the write itself waits for every line already past an exit (see
   Extent and owner writes). Lines already past the region match complete normally when their region
-  is disabled. Tables and region geometry of an enabled region cannot be written, and locked
-  registers cannot be written while a PHY is ready, so neither can change under traffic.
+  is disabled, and are placed as Address mapping states. Tables and region geometry of an enabled
+  region cannot be written, and locked registers cannot be written while a PHY is ready, so neither
+  can change under traffic.
 
 Reset in mid-operation
   See Clock and reset. The testbench checks that every response after reset matches the model with
