@@ -2,6 +2,7 @@
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <memory>
 #include <random>
 #include <string>
@@ -1242,6 +1243,208 @@ static void test_interrupts() {
   write_ok(HBC_INT_STATUS, 0xF);
 }
 
+// W1C AGAINST NEW EVENTS
+// A W1C write whose access phase ends at the edge where new events arrive. The clear goes first and
+// the events are then added, so a set is never lost.
+struct ErrorShot {
+  unsigned port;
+  unsigned kind;
+  bool write;
+};
+
+static void set_error_inputs(const std::vector<ErrorShot> &shots, uint64_t addr) {
+  unsigned valid = 0, kinds = 0, writes = 0;
+  for (const ErrorShot &shot : shots) {
+    valid |= 1u << shot.port;
+    kinds |= shot.kind << (2 * shot.port);
+    writes |= unsigned(shot.write) << shot.port;
+  }
+  g_top->err_valid = valid;
+  g_top->err_kind_flat = kinds;
+  g_top->err_is_write = writes;
+  g_top->err_addr = addr;
+}
+
+static void clear_event_inputs() {
+  g_top->err_valid = 0;
+  g_top->err_kind_flat = 0;
+  g_top->err_is_write = 0;
+  g_top->err_addr = 0;
+  g_top->evt_mig_done = 0;
+  g_top->evt_mig_refused = 0;
+  g_top->evt_rebal_noslot = 0;
+}
+
+static void set_int_event(unsigned bit) {
+  if (bit == 0) set_error_inputs({{0, 1, false}}, 0x80);
+  if (bit == 1) g_top->evt_mig_done = 1;
+  if (bit == 2) g_top->evt_mig_refused = 1;
+  if (bit == 3) g_top->evt_rebal_noslot = 1;
+}
+
+// Runs the W1C write and leaves the bench just past the edge that ends its access phase (edge n).
+static void w1c_meeting(uint32_t addr, uint32_t mask, const std::function<void()> &events) {
+  g_top->apb_psel = 1;
+  g_top->apb_penable = 0;
+  g_top->apb_pwrite = 1;
+  g_top->apb_paddr = addr;
+  g_top->apb_pwdata = mask;
+  tick();
+  g_top->apb_penable = 1;
+  events();
+  g_top->eval();
+  check(g_top->apb_pready && !g_top->apb_pslverr, "W1C write of 0x%x to 0x%04x not taken", mask, addr);
+  tick();
+  g_top->apb_psel = 0;
+  g_top->apb_penable = 0;
+  g_top->apb_pwrite = 0;
+  clear_event_inputs();
+  g_top->eval();
+}
+
+// Model of the log as the interface gives it, for one edge.
+struct ErrorLogModel {
+  uint32_t status = 0, info = 0;
+  uint64_t addr = 0;
+
+  void edge(uint32_t clear, const std::vector<ErrorShot> &shots, uint64_t base) {
+    status &= ~clear;
+    if (shots.empty()) return;
+    const bool first = status == 0;
+    unsigned low = 99;
+    for (const ErrorShot &shot : shots) {
+      status |= 1u << (shot.kind - 1);
+      low = std::min(low, shot.port);
+    }
+    if (!first || shots.size() > 1) status |= 0x100;
+    if (!first) return;
+    for (const ErrorShot &shot : shots) {
+      if (shot.port != low) continue;
+      info = shot.port | (unsigned(shot.write) << 4) | (shot.kind << 8);
+      addr = base + shot.port;
+    }
+  }
+};
+
+static void check_log(const ErrorLogModel &model, const char *what) {
+  const uint32_t status = read_ok(HBC_ERR_STATUS);
+  const uint32_t info = read_ok(HBC_ERR_INFO);
+  const uint64_t addr = error_addr();
+  check(status == model.status, "%s: ERR_STATUS 0x%x, expected 0x%x", what, status, model.status);
+  check(info == model.info, "%s: ERR_INFO 0x%x, expected 0x%x", what, info, model.info);
+  check(addr == model.addr, "%s: ERR_ADDR 0x%llx, expected 0x%llx", what, (unsigned long long)addr,
+        (unsigned long long)model.addr);
+}
+
+static void log_errors(ErrorLogModel &model, const std::vector<ErrorShot> &shots, uint64_t base) {
+  set_error_inputs(shots, base);
+  tick();
+  clear_event_inputs();
+  model.edge(0, shots, base);
+}
+
+static void test_w1c_meets_set() {
+  clear_event_inputs();
+  write_ok(HBC_INT_STATUS, 0xF);
+  write_ok(HBC_ERR_STATUS, 0x107);
+
+  // INT_STATUS, one bit at a time
+  for (unsigned bit = 0; bit < 4; bit++) {
+    const uint32_t mask = 1u << bit;
+    write_ok(HBC_INT_ENABLE, 0xF);
+    for (unsigned b = 0; b < 4; b++) {
+      set_int_event(b);
+      tick();
+      clear_event_inputs();
+    }
+    idle(1);
+    check(g_top->irq == 1, "irq low with every INT_STATUS bit set (bit %u)", bit);
+
+    // every bit cleared while bit's own event comes
+    w1c_meeting(HBC_INT_STATUS, 0xF, [bit] { set_int_event(bit); });
+    check(g_top->irq == 1, "irq dropped at the clearing edge (bit %u)", bit);
+    tick();
+    check(g_top->irq == 1, "irq dropped one edge after a clear that met bit %u's event", bit);
+    check(read_ok(HBC_INT_STATUS) == mask, "INT_STATUS 0x%x after a full clear met bit %u's event, expected 0x%x",
+          read_ok(HBC_INT_STATUS), bit, mask);
+
+    // the same bit cleared and set again, with only that bit enabled
+    write_ok(HBC_INT_STATUS, mask);
+    write_ok(HBC_INT_ENABLE, mask);
+    idle(1);
+    check(g_top->irq == 0, "irq high with INT_STATUS clear (bit %u)", bit);
+    w1c_meeting(HBC_INT_STATUS, mask, [bit] { set_int_event(bit); });
+    check(g_top->irq == 0, "irq rose at the edge of the event instead of one later (bit %u)", bit);
+    tick();
+    check(g_top->irq == 1, "irq low one edge after bit %u was set under its own clear", bit);
+    check(read_ok(HBC_INT_STATUS) == mask, "INT_STATUS bit %u lost to a clear of its event's edge", bit);
+
+    // another bit's event under this bit's clear
+    const unsigned other = (bit + 1) % 4;
+    w1c_meeting(HBC_INT_STATUS, mask, [other] { set_int_event(other); });
+    check(g_top->irq == 1, "irq dropped at the clearing edge of bit %u", bit);
+    tick();
+    check(g_top->irq == 0, "irq high one edge after bit %u was cleared", bit);
+    check(read_ok(HBC_INT_STATUS) == (1u << other), "INT_STATUS 0x%x after bit %u cleared and bit %u set",
+          read_ok(HBC_INT_STATUS), bit, other);
+    write_ok(HBC_INT_STATUS, 0xF);
+    write_ok(HBC_ERR_STATUS, 0x107);
+  }
+  write_ok(HBC_INT_ENABLE, 0);
+
+  // ERR_STATUS: a held first error, then a W1C write that meets new errors
+  struct Case {
+    const char *what;
+    std::vector<ErrorShot> held;    // logged before, one edge each
+    uint32_t clear;
+    std::vector<ErrorShot> meet;    // at the edge of the clear
+  };
+  const unsigned top = kPorts - 1;
+  const std::vector<Case> cases = {
+      {"full clear, one new error", {{top, 1, false}}, 0x107, {{0, 2, true}}},
+      {"full clear of two kinds, one new error", {{0, 1, false}, {top, 3, true}}, 0x107, {{top, 1, true}}},
+      {"full clear, two ports", {{0, 3, false}}, 0x107, {{top, 1, true}, {top - 1, 2, false}}},
+      {"full clear, every port", {{1, 2, true}}, 0x107,
+       kPorts > 2 ? std::vector<ErrorShot>{{3, 1, false}, {2, 2, true}, {1, 3, false}, {0, 1, true}}
+                  : std::vector<ErrorShot>{{1, 1, false}, {0, 3, true}}},
+      {"partial clear, one new error", {{top, 1, false}, {0, 3, false}}, 0x004, {{0, 2, true}}},
+      {"partial clear, two ports", {{0, 1, true}, {top, 2, false}}, 0x002, {{top, 3, false}, {0, 3, false}}},
+      {"clear leaving bit 8 alone", {{top, 1, false}, {0, 3, false}}, 0x005, {{0, 2, false}}},
+      {"clear of bit 8 only", {{top, 1, false}, {0, 3, false}}, 0x100, {{0, 1, true}}},
+      {"full clear, no new error", {{top, 2, true}, {0, 1, false}}, 0x107, {}},
+  };
+  uint64_t base = 0x1F0000040ull;
+  for (const Case &c : cases) {
+    write_ok(HBC_ERR_STATUS, 0x107);
+    write_ok(HBC_INT_STATUS, 0xF);
+    write_ok(HBC_INT_ENABLE, 0x1);
+    ErrorLogModel model;
+    for (const ErrorShot &shot : c.held) {
+      log_errors(model, {shot}, base);
+      base += 0x1000;
+    }
+    check_log(model, c.what);
+    write_ok(HBC_INT_STATUS, 0x1);
+    idle(1);
+    check(g_top->irq == 0, "%s: irq high with INT_STATUS clear", c.what);
+
+    const uint64_t meet_addr = base;
+    base += 0x1000;
+    w1c_meeting(HBC_ERR_STATUS, c.clear, [&c, meet_addr] {
+      if (!c.meet.empty()) set_error_inputs(c.meet, meet_addr);
+    });
+    model.edge(c.clear, c.meet, meet_addr);
+    check(g_top->irq == 0, "%s: irq rose at the edge of the errors instead of one later", c.what);
+    tick();
+    check(g_top->irq == (c.meet.empty() ? 0 : 1), "%s: irq %u one edge after the errors", c.what, g_top->irq);
+    check_log(model, c.what);
+    check((read_ok(HBC_INT_STATUS) & 1) == (c.meet.empty() ? 0u : 1u), "%s: INT_STATUS bit 0", c.what);
+  }
+  write_ok(HBC_INT_ENABLE, 0);
+  write_ok(HBC_ERR_STATUS, 0x107);
+  write_ok(HBC_INT_STATUS, 0xF);
+}
+
 // COUNTERS
 static void test_counters(std::mt19937 &rng) {
   std::vector<uint32_t> start = snapshot();
@@ -1427,6 +1630,7 @@ int main(int argc, char **argv) {
   run_test("rebal_and_swap", test_rebal_and_swap);
   run_test("errors", test_errors);
   run_test("interrupts", test_interrupts);
+  run_test("w1c_meets_set", test_w1c_meets_set);
   run_test("counters", [&] { test_counters(rng); });
   run_test("status_inputs", [&] { test_status_inputs(rng); });
   run_test("second_reset", test_reset_again);
