@@ -223,6 +223,61 @@ test adds to these checks.
      - perf_half, refresh_spread
      - p99 with hot refresh against refresh off at 0.5, 0.4 and 0.7 load
 
+Outcomes where requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check the edge at which two requests meet and which one wins, with the expected values
+written in each test from the rule of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - rule
+     - test (bench)
+     - checked
+   * - a W1C write meeting new events (Error log and interrupt)
+     - w1c_meets_set (``dv/regs``)
+     - an event of every INT_STATUS bit at the edge of a clear of that bit and of all bits, and
+       ERR_STATUS with a full clear and one new error, errors of two and of every port, partial clears
+       including one that leaves bit 8 alone, against a model of the log, with ERR_INFO, ERR_ADDR and
+       ``irq`` one edge later
+   * - the end of a migration (Migration)
+     - end_edges (``dv/top_mig``)
+     - STAGING, MIG_REGION, MIG_CTRL and REGION_CFG writes on an enabled MIG_REGION, and TABLE and
+       REGION_CFG writes on a disabled one, with their access phase ending at every edge from w - 1 to
+       w + 4: PSLVERR up to w + 2, then taken. MIG_STATUS first reads idle at setup edge w + 3 and
+       INT_STATUS bit 1 first reads set at w + 4
+   * - APB access at a block reset (Register port)
+     - reset_apb_edges (``dv/top``)
+     - an ID read and an INT_ENABLE write with the setup phase ending from r - 2 to r + 3, one of each
+       with ``rst_n`` falling in its access phase, and an EXTENT write held for 12 access cycles when
+       ``rst_n`` falls: PSLVERR and PRDATA 0 up to r + 1, and the register unchanged
+   * - refresh counters at edge n + 3 (Register map)
+     - counter_refresh_edge (``dv/top``)
+     - CNT_REFPB read back to back for three ticks at REF_TREFI 400, every read against the REFpbs on
+       the command outputs up to four edges before its setup edge, with edges of up to six REFpbs on
+       one stack
+   * - error counters two edges after the log (Register map)
+     - counter_error_edge (``dv/top``)
+     - an isolation and a region error, each replayed four times, the log edge from ERR_STATUS and the
+       count edge from CNT_ISO_ERR or CNT_REGION_ERR, and the isolation error at handshake + 4
+   * - aliased device lines (Address decode and isolation)
+     - alias_lines (``dv/top``)
+     - writes through one host granule read back through the other, two writes through both aliases
+       to one line in AW order, DECERR for the port whose entry names the granule without owning it,
+       and random traffic over both aliases against the model
+   * - locked writes against ``hbm_phy_ready`` (Refused writes)
+     - locked_phy_edge (``dv/top``)
+     - TIM_FAW, TIM_RTW and SCHED_CTRL with one stack's PHY rising at the access end (refused) or one
+       edge later (taken), PSLVERR and read-back
+
+The swap edge w and the log edge of a line error are not seen at the ports, so end_edges and
+counter_error_edge run the same seed and stimulus several times in new benches and change only
+the register reads and their parity. Both check that the replays agree (the column commands of
+every run in end_edges, the handshake edge in counter_error_edge). In both builds the migration
+of the disabled region issued no column command, so its w comes before the PCs leave their recovery.
+
 Scheduler order
 ~~~~~~~~~~~~~~~
 

@@ -112,7 +112,9 @@ void TopBench::drive_inputs() {
     put_bits(top.s_axi_rready, p, 1, pins.rready);
   }
 
-  if (rst_n) {
+  if (apb_manual) {
+    apb_pins_ = apb_manual_pins;
+  } else if (rst_n) {
     apb.drive(apb_pins_);
   } else {
     apb_pins_ = ApbPins();
@@ -145,6 +147,9 @@ void TopBench::drive_inputs() {
 // SAMPLE
 void TopBench::sample_outputs() {
   Vhbc_top& top = *dut;
+  apb_seen_ready = top.apb_pready;
+  apb_seen_slverr = top.apb_pslverr;
+  apb_seen_rdata = top.apb_prdata;
 
   if (!rst_n) {
     // The first edges in reset let the reset synchronizer settle after a random start.

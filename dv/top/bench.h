@@ -164,6 +164,13 @@ class TopBench {
   std::vector<std::vector<ColSeen>> col_seen;
   std::vector<uint64_t> act_count, col_count;
 
+  // A test can drive the register port itself, in reset too, and read the port's outputs as they
+  // stood before the last edge.
+  bool apb_manual = false;
+  ApbPins apb_manual_pins;
+  bool apb_seen_ready = false, apb_seen_slverr = false;
+  uint32_t apb_seen_rdata = 0;
+
   // refresh command counts per stack, with a short history for counter reads
   uint64_t refpb_total[kNumStacks] = {}, refab_total[kNumStacks] = {};
   std::vector<uint64_t> refpb_hist[kNumStacks], refab_hist[kNumStacks];
