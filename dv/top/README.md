@@ -75,12 +75,14 @@ perf_half and refresh_spread passing on their other checks and add `perf_half_p9
 `refresh_spread_p99`, which run the same pairs on the same seeds with the p99 figure checked. They
 are listed in `dv/known_failures.txt` for the large build with their p99 check, so `make test`
 prints that miss as a known issue and fails on any other failure of them. A fault other than the
-p99 miss also fails the unlisted test of the pair. The small build meets the p99 target in refresh_spread_p99.
+p99 miss also fails the unlisted test of the pair. The small build meets the p99 target in
+refresh_spread_p99 and perf_half_p99, but misses the bandwidth target, so perf_full is listed for
+the small build with its bandwidth check.
 
 | test | workload | checked | reported |
 |---|---|---|---|
-| perf_full | one read and half a write offered per port per cycle | R >= 0.9 and W >= 0.45 on every port, p99 hot no more than 15% above p99 off | histograms, mean WRs per write batch (a run of WRs on one PC's column bus between RDs), over all PCs and its range per PC |
+| perf_full | one read and half a write offered per port per cycle | R >= 0.9 and W >= 0.45 on every port (known failure in the small build), p99 hot no more than 15% above p99 off | histograms, mean WRs per write batch (a run of WRs on one PC's column bus between RDs), over all PCs and its range per PC |
 | perf_half | half of that | | p99 hot against off |
-| perf_half_p99 | as perf_half | p99 hot no more than 15% above p99 off (known failure) | |
+| perf_half_p99 | as perf_half | p99 hot no more than 15% above p99 off (known failure in the large build) | |
 | refresh_spread | 0.4 and 0.7 reads and half as many writes per port per cycle | banks of one PC inside tRFCpb at once, over every run from power-up, against the bound in Refresh of the interface specification, and 1,000 reads or more per run | p99 hot against off, banks refreshing in the window, read waits on refreshing banks |
 | refresh_spread_p99 | as refresh_spread | as refresh_spread, and p99 hot no more than 15% above p99 off at both loads (known failure in the large build) | |
