@@ -664,6 +664,13 @@ RateRun rate_run(uint64_t seed, bool migrate, bool host_traffic, std::vector<std
   tb.power_up();
   MigSetup setup = mig_setup(tb, 12, false);
   tb.program(setup.layout);
+
+  // The small build moves four buckets within its one stack, as many as it has dummies, and frees
+  // their target slots before any host traffic, because those table writes disable the region.
+  std::vector<int> moving;
+  for (int k = 0; k < (kNumStacks > 1 ? 6 : 4); k++) moving.push_back(3 + 9 * k);
+  if (kNumStacks == 1) make_room(tb, setup, moving);
+
   const uint64_t warmup = 1500;
   const uint64_t window = long_run ? 12000 : 4500;
   const uint64_t start = tb.cycle + warmup;
@@ -675,8 +682,13 @@ RateRun rate_run(uint64_t seed, bool migrate, bool host_traffic, std::vector<std
   // two reads for every write on every port, each port over its own lines, port 0 half in region 0
   DvRandom traffic(dv_seed("rate_traffic", seed));
   double read_credit[kNumPorts] = {}, write_credit[kNumPorts] = {};
+  auto host_line = [&]() {
+    uint64_t line = traffic.below(setup.lines());
+    while (setup.dummy.count(bucket_of(line))) line = traffic.below(setup.lines());
+    return line;
+  };
   auto random_line = [&](int p) {
-    if (p == 0 && traffic.chance(0.5)) return line_burst(line_addr(traffic.below(setup.lines())), uint32_t(traffic.below(8)));
+    if (p == 0 && traffic.chance(0.5)) return line_burst(line_addr(host_line()), uint32_t(traffic.below(8)));
     return line_burst(tb.host_addr(p, 1, traffic.below(uint64_t(1) << kGranLineW)), uint32_t(traffic.below(8)));
   };
   tb.on_cycle = [&]() {
@@ -701,9 +713,13 @@ RateRun rate_run(uint64_t seed, bool migrate, bool host_traffic, std::vector<std
   MigRun run;
   if (migrate) {
     std::vector<TlmEntry> staging = current_table(tb, 0);
-    for (int k = 0; k < 6; k++) {
-      const int b = 3 + 9 * k;
-      staging[size_t(b)] = {(staging[size_t(b)].stack + 1) % kNumStacks, 40 + k};
+    if (kNumStacks > 1) {
+      for (size_t k = 0; k < moving.size(); k++) {
+        const int b = moving[k];
+        staging[size_t(b)] = {(staging[size_t(b)].stack + 1) % kNumStacks, 40 + int(k)};
+      }
+    } else {
+      staging = plan_move(tb, setup, moving);
     }
     load_staging(tb, 0, staging, true);
   }
@@ -965,7 +981,7 @@ const std::vector<TestEntry>& registry() {
       {"two_bucket_swap", test_two_bucket_swap, kLarge | kSmall, false},
       {"staging_write_busy", test_staging_write_busy, kLarge | kSmall, false},
       {"reset_during", test_reset_during, kLarge | kSmall, false},
-      {"rate_cap", test_rate_cap, kLarge, true},
+      {"rate_cap", test_rate_cap, kLarge | kSmall, true},
       {"auto_hot", test_auto_hot, kLarge, false},
       {"auto_hot_wide", test_auto_hot_wide, kLarge, false},
       {"sw", test_sw, kSmall, false},

@@ -42,7 +42,7 @@ run ends with `N passed, N failed`. Names carry the prefix `top_mig_` in the lar
 | two_bucket_swap | both | A to a free slot, B to A's old slot, A to B's old slot, with traffic to A and B | tables after each step, read-back of the whole region |
 | staging_write_busy | both | STAGING, MIG_REGION, MIG_CTRL, REGION_CFG and TABLE writes while a migration runs | PSLVERR on each, STAGING and MIG_REGION unchanged, the migration ends as loaded |
 | reset_during | both | reset at 2 to 900 cycles after a start, under traffic | reset values of MIG_STATUS, CNT_MIG_LINES, INT_STATUS, MIG_REGION, TABLE and STAGING, then traffic to the moving buckets completes, and a final migration runs to its end |
-| rate_cap | large | 6 buckets (384 lines) at the reset rate cap, alone and under full host load, and the same load without a migration | copy lines per cycle and host beats lost, each at most 10% of one port |
+| rate_cap | both | 6 buckets (384 lines) to the other stack in the large build and 4 (256 lines) within the one stack in the small build, at the reset rate cap, alone and under full host load, and the same load without a migration | copy lines per cycle and host beats lost, each at most 10% of one port |
 | auto_hot | large | CTRL[1] set, stack 0 hot and stack 1 cool, then both cool | every table read matches the expected sequence of rebalancer steps, the floor holds, entries return to the home shares, and the data is read back |
 | auto_hot_wide | large | as auto_hot with budgets of 128, stack 0's entries in slots 96 to 127 and stack 1's in slots 64 to 95 | as auto_hot, with the 7-bit slot field read back. A rebalancer that dropped slot bit 6 would see slots 0 to 31 of stack 1 as used and move entries to 32 and up |
 | sw | small | three software migrations of four buckets between slots of the one stack, under traffic | as eight_buckets |
@@ -69,6 +69,10 @@ ports, between two runs of the same offered load on the same seed, one with the 
 Each figure prints MET or MISSED, and a missed one fails the test. A host figure that rises by more
 than 0.05 beats per cycle with the migration running means the two runs did not see the same load,
 and it fails as well.
+
+In the small build the host figure on the listed seed is W 0.090 beats per cycle against the 0.10
+limit. On seeds 2 to 4, which are not in the list, it was between 0.002 and 0.074 for W and 0.001
+and 0.075 for R, so the figure moves by most of the limit from seed to seed.
 
 ## Limits
 
