@@ -161,9 +161,10 @@ test adds to these checks.
      - the HBM model's owed count of every bank
    * - per-bank refresh round-robin over idle banks
      - refresh_round_robin
-     - one fixed cycle through the 16 banks on every idle PC at tREFI 1560, hot and at tREFI 800, and
-       under reads to four banks no REFpb to a bank with a queued request and none past an idle bank
-       that could certainly be refreshed
+     - a model of every PC's refresh pointer from reset (bank 0, ascending), at tREFI 1560 with every
+       PC idle, under reads to four banks of one PC, hot and at tREFI 800: no REFpb or PRE for one
+       passes over a bank that could certainly take one, the REFpb after such a PRE goes to its bank,
+       and no REFpb goes to a bank with a queued request
    * - refresh at the hot rate, a late hot crossing
      - refresh_hot, tick_hot_late, hot_at_postpone_limit
      - the tick model and the hot deadline
@@ -280,8 +281,28 @@ The interface specification leaves these points open. Where the checker takes a 
 * what an eligible read is. Every RD leaves a cycle in which no read can issue, so a write below the
   high watermark may start a batch after any RD, and the turnaround count has no bound.
 
-The specification gives the start and direction of the refresh round-robin (bank 0, ascending).
-refresh_round_robin accepts any fixed idle cycle through the 16 banks and does not check them.
+Refresh order
+~~~~~~~~~~~~~
+
+refresh_round_robin keeps a model of the refresh pointer of every PC from reset. The pointer starts
+at bank 0, moves to the bank after each REFpb and stays on a bank that a PRE closed for its REFpb,
+whose REFpb must then come next. At every REFpb, and at every PRE for one, the banks from the
+pointer up to the bank taken, in ascending order, were passed over. A bank passed over is a fault
+when, through the last 20 cycles (one 16-cycle scan lap and a margin), it was idle, closed for at
+least tRP, outside tRFCpb of its last REFpb and outside a forced refresh, and its owed count allowed
+a pull-in, and when it also either owes at least as much as the bank taken or could take a REFpb on
+its own through those cycles. On its own means the pace credits of a pace model of the Refresh
+section allowed it, tRREFD was met and fewer than two banks of the PC were inside tRFCpb. A tick in
+those cycles or the two before them lowers the owed count the checker uses by one, as a margin on
+the cycle in which the tick is counted. The test fails unless it sees the first REFpb of every PC
+after reset.
+
+The Refresh section lets a bank that turned idle or became able to take a refresh within the last
+16 cycles be passed over on that lap. Read literally, this allows any order right after a pace
+pulse, because the second credit makes every bank that owes one refresh or fewer able at once. The
+checker takes it that a change that reaches every bank of a PC alike (a pace credit, a refresh
+timer, tRREFD or a tick) does not reorder them, so the bank at the pointer still goes first. This is
+stricter than the literal text.
 
 Scheduler unit bench
 ~~~~~~~~~~~~~~~~~~~~

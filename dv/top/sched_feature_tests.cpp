@@ -1405,43 +1405,220 @@ void test_sched_batching(TopBench& tb, std::vector<std::string>& notes) {
 }
 
 // REFRESH ROUND-ROBIN OVER IDLE BANKS
-// While every PC is idle, each PC's REFpbs must follow one fixed cycle through its 16 banks, at
-// the reset tick period, hot, and at a period of 800. At the reset period the target PC also takes
-// reads on four banks at a time. No REFpb may go to a bank with a queued request, and none may pass
-// over an idle bank that could certainly be refreshed.
-struct RefreshSeen {
-  std::vector<int> banks[kNumPcs];
-  std::vector<int64_t> cycles[kNumPcs];
-  uint64_t refab[kNumPcs] = {};
+// Every REFpb and every PRE for one is checked against a model of its PC's refresh pointer, from
+// reset on: at the reset tick period with every PC idle, under reads to four banks of the target PC
+// at a time, hot, and at a period of 800. No REFpb may go to a bank with a queued request.
+struct RefreshPointer {
+  int pointer = 0;  // bank 0 after reset
+  int closing = -1;  // bank closed by a PRE for its REFpb
+  int64_t closing_at = kLongAgo;
+  int credit = 0;  // pace credits, none after reset
+  int64_t one_since = kNever, two_since = kNever;
+  std::deque<int64_t> delivery;
+  std::array<bool, kBanks> open{};
+  std::array<int64_t, kBanks> closed, refreshed, active;
+  int64_t forced = kLongAgo;  // last PREA or REFab
+  std::vector<int> banks;     // every REFpb in order
+  std::vector<int64_t> cycles;
+  uint64_t refab = 0, to_pointer = 0, past_pointer = 0;
+
+  RefreshPointer() {
+    closed.fill(kLongAgo);
+    refreshed.fill(kLongAgo);
+    active.fill(kLongAgo);
+  }
 };
 
-// Checks the REFpbs of every PC from index from[g] on. Returns how many PCs kept a fixed cycle,
-// and the target PC's cycle in order.
-int check_idle_cycle(TopBench& tb, const RefreshSeen& seen, const std::vector<size_t>& from, const std::string& label,
-                     std::vector<int>& target_order, int& reported) {
-  int fixed = 0;
-  target_order.clear();
-  for (int g = 0; g < kNumPcs; g++) {
-    const std::vector<int> s(seen.banks[g].begin() + long(from[size_t(g)]), seen.banks[g].end());
-    if (s.size() < size_t(kBanks + 1)) {
-      if (reported++ < 6) tb.fail(label + ": PC " + text(g) + " issued only " + text(int64_t(s.size())) + " REFpb while idle");
-      continue;
+class RoundRobinModel {
+ public:
+  // A bank passed over is a fault only when it could take a REFpb for this many cycles, the 16 of
+  // one scan lap and a margin for the selection.
+  static constexpr int kLap = 20;
+
+  RoundRobinModel(TopBench& tb, const SchedWatch& watch) : tb_(tb), watch_(watch) { last_tick_.fill(kLongAgo); }
+
+  const RefreshPointer& pc(int g) const { return pcs_[size_t(g)]; }
+  uint64_t refresh_pres = 0, faults = 0;
+
+  // Runs after the watch has seen the cycle. target_refresh_pre tells whether the watch took the
+  // target PC's PRE of this cycle for one that closes an idle bank for its REFpb.
+  void cycle(bool target_refresh_pre) {
+    if (!tb_.rst_n) {
+      for (auto& p : pcs_) p = RefreshPointer();
+      last_tick_.fill(kLongAgo);
+      return;
     }
-    std::set<int> distinct(s.begin(), s.begin() + kBanks);
-    bool periodic = distinct.size() == size_t(kBanks);
-    for (size_t i = kBanks; i < s.size(); i++) periodic = periodic && s[i] == s[i - kBanks];
-    if (!periodic) {
-      if (reported++ < 6) {
-        std::string list;
-        for (size_t i = 0; i < std::min<size_t>(s.size(), 36); i++) list += " " + text(s[i]);
-        tb.fail(label + ": PC " + text(g) + " idle REFpb order is not one fixed cycle through the 16 banks:" + list);
+    const int64_t now = int64_t(tb_.cycle);
+    for (int s = 0; s < kNumStacks; s++) {
+      if (tb_.tick_now[s]) last_tick_[size_t(s)] = now;
+      if (!tb_.tickers[size_t(s)]->pace()) continue;
+      for (int p = 0; p < kPcsPerStack; p++) pcs_[size_t(s * kPcsPerStack + p)].delivery.push_back(now + 3 * p);
+    }
+
+    for (int g = 0; g < kNumPcs; g++) {
+      RefreshPointer& p = pcs_[size_t(g)];
+      bool pulse = false;
+      while (!p.delivery.empty() && p.delivery.front() <= now) {
+        pulse = true;
+        p.delivery.pop_front();
       }
+
+      bool refpb = false;
+      if (get_bits(tb_.dut->hbm_row_valid, g, 1)) {
+        const int op = int(get_bits(tb_.dut->hbm_row_cmd, g * 3, 3));
+        const int bank = int(get_bits(tb_.dut->hbm_row_bank, g * 4, 4));
+        switch (op) {
+          case HBM_ROW_ACT:
+            p.open[size_t(bank)] = true;
+            p.active[size_t(bank)] = now;
+            break;
+          case HBM_ROW_PRE:
+            // only the target PC takes requests, so a PRE elsewhere can only be for a REFpb
+            if (g != kTargetPc || target_refresh_pre) {
+              refresh_pres++;
+              pointer_event(g, bank, now, false);
+            }
+            if (p.open[size_t(bank)]) p.closed[size_t(bank)] = now;
+            p.open[size_t(bank)] = false;
+            break;
+          case HBM_ROW_PREA:
+            for (int k = 0; k < kBanks; k++) {
+              if (p.open[size_t(k)]) p.closed[size_t(k)] = now;
+              p.open[size_t(k)] = false;
+            }
+            p.forced = now;
+            p.closing = -1;
+            break;
+          case HBM_ROW_REFAB:
+            p.forced = now;
+            p.closing = -1;
+            p.refab++;
+            break;
+          case HBM_ROW_REFPB:
+            pointer_event(g, bank, now, true);
+            p.refreshed[size_t(bank)] = now;
+            p.banks.push_back(bank);
+            p.cycles.push_back(now);
+            refpb = true;
+            break;
+          default:
+            break;
+        }
+      }
+      if (get_bits(tb_.dut->hbm_col_valid, g, 1)) p.active[get_bits(tb_.dut->hbm_col_bank, g * 4, 4)] = now;
+
+      // a pulse and a REFpb in one cycle leave the credits as they were
+      if (pulse && !refpb) p.credit = std::min(2, p.credit + 1);
+      if (refpb && !pulse) p.credit = std::max(0, p.credit - 1);
+      p.one_since = p.credit >= 1 ? std::min(p.one_since, now) : kNever;
+      p.two_since = p.credit == 2 ? std::min(p.two_since, now) : kNever;
+    }
+  }
+
+ private:
+  void fault(const std::string& what) {
+    if (faults++ < 6) tb_.fail(what);
+  }
+
+  bool busy(int g, int bank, int64_t since) const {
+    const RefreshPointer& p = pcs_[size_t(g)];
+    return p.active[size_t(bank)] >= since || (g == kTargetPc && watch_.last_outstanding[bank] >= since);
+  }
+
+  // Whether bank k, at or after the pointer and ahead of bank b, certainly could have taken a REFpb
+  // through the last lap.
+  bool certain(int g, int k, int b, int64_t now) const {
+    const RefreshPointer& p = pcs_[size_t(g)];
+    const HbmTiming& t = tb_.timing;
+    const HbmPcModel& model = *tb_.pcs[size_t(g)];
+    const int64_t from = now - kLap;
+    if (busy(g, k, from)) return false;
+    if (p.open[size_t(k)] || p.closed[size_t(k)] >= from - t.rp) return false;
+    if (p.refreshed[size_t(k)] >= from - t.rfcpb) return false;
+    if (p.forced >= from - t.rfcab) return false;
+    for (int j = 0; j < kBanks; j++) {
+      if (model.owed(j) >= t.postpone_limit) return false;
+    }
+
+    // A tick in the lap, or just before it, counts one refresh less, as a margin on the cycle in
+    // which the tick is counted.
+    const int owed = model.owed(k);
+    const int owed_low = owed - (last_tick_[size_t(g / kPcsPerStack)] >= from - 2 ? 1 : 0);
+    if (owed_low <= 1 - t.pullin_limit) return false;
+
+    // Owing at least as much as b, k is let through by every rule that let b through, and the pace
+    // credits, the two refresh timers and tRREFD hold for the whole PC.
+    if (owed >= model.owed(b)) return true;
+
+    // otherwise k must have been able to take one on its own for the whole lap
+    int recent = 0;
+    for (auto it = p.cycles.rbegin(); it != p.cycles.rend() && *it > from - t.rfcpb; ++it) {
+      if (*it >= from - t.rrefd) return false;
+      recent++;
+    }
+    if (recent >= 2) return false;
+    const int64_t held = owed_low >= 2 ? p.one_since : p.two_since;
+    return held <= from;
+  }
+
+  // A REFpb, or a PRE that closes an idle bank for one, at bank b. The banks from the pointer up to
+  // b are passed over.
+  void pointer_event(int g, int b, int64_t now, bool is_refpb) {
+    RefreshPointer& p = pcs_[size_t(g)];
+    const HbmPcModel& model = *tb_.pcs[size_t(g)];
+    const std::string what = "PC " + text(g) + ": " + (is_refpb ? "REFpb" : "PRE for refresh") + " to bank " + text(b) +
+                             " at cycle " + text(now);
+    if (is_refpb && p.closing >= 0 && p.closing != b && !busy(g, p.closing, p.closing_at)) {
+      fault(what + ", but the PRE at cycle " + text(p.closing_at) + " closed idle bank " + text(p.closing) +
+            " for its REFpb, which must come next");
+    }
+    for (int k = p.pointer; k != b; k = (k + 1) % kBanks) {
+      if (!certain(g, k, b, now)) continue;
+      fault(what + " with the pointer at bank " + text(p.pointer) + " passed over idle bank " + text(k) + ", which owes " +
+            text(model.owed(k)) + " against " + text(model.owed(b)) + " (round-robin from bank 0 after reset, ascending)");
+      break;
+    }
+    if (!is_refpb) {
+      p.pointer = b;
+      p.closing = b;
+      p.closing_at = now;
+      return;
+    }
+    if (p.pointer == b) {
+      p.to_pointer++;
+    } else {
+      p.past_pointer++;
+    }
+    p.pointer = (b + 1) % kBanks;
+    p.closing = -1;
+  }
+
+  TopBench& tb_;
+  const SchedWatch& watch_;
+  std::array<RefreshPointer, kNumPcs> pcs_;
+  std::array<int64_t, kNumStacks> last_tick_;
+};
+
+// REFpbs of every PC in a phase, from index from[g] on. Every PC must issue more than one lap of
+// them, and the count of PCs whose every REFpb went to the bank at its pointer is returned.
+int check_idle_phase(TopBench& tb, const RoundRobinModel& pointers, const std::vector<size_t>& from, const std::string& label,
+                     int& reported) {
+  int in_turn = 0;
+  for (int g = 0; g < kNumPcs; g++) {
+    const std::vector<int>& banks = pointers.pc(g).banks;
+    const size_t count = banks.size() - from[size_t(g)];
+    if (count < size_t(kBanks + 1)) {
+      if (reported++ < 6) tb.fail(label + ": PC " + text(g) + " issued only " + text(int64_t(count)) + " REFpb while idle");
       continue;
     }
-    fixed++;
-    if (g == kTargetPc) target_order.assign(s.begin(), s.begin() + kBanks);
+    bool ascending = true;
+    for (size_t i = std::max<size_t>(from[size_t(g)], 1); i < banks.size(); i++) {
+      ascending = ascending && banks[i] == (banks[i - 1] + 1) % kBanks;
+    }
+    if (from[size_t(g)] == 0) ascending = ascending && banks[0] == 0;
+    in_turn += ascending;
   }
-  return fixed;
+  return in_turn;
 }
 
 void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
@@ -1450,80 +1627,40 @@ void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
   SchedWatch watch(tb, kTargetPc);
   watch.refresh_on = true;
   const RowMap map(tb, kTargetPc);
-  const PcTiming& timing = watch.timing();
-  RefreshSeen seen;
-  std::vector<int> cycle_order;  // the target PC's order under traffic
-  bool busy_phase = false;
-  uint64_t skips = 0, checked = 0;
-  std::deque<int64_t> ticks;
+  RoundRobinModel pointers(tb, watch);
   int reported = 0;
 
-  tb.on_cycle = [&] {
-    watch.cycle();
-    if (!tb.rst_n) return;
-    const int64_t now = int64_t(tb.cycle);
-    for (int g = 0; g < kNumPcs; g++) {
-      if (!get_bits(tb.dut->hbm_row_valid, g, 1)) continue;
-      const int op = int(get_bits(tb.dut->hbm_row_cmd, g * 3, 3));
-      const int bank = int(get_bits(tb.dut->hbm_row_bank, g * 4, 4));
-      if (op == HBM_ROW_REFAB) seen.refab[g]++;
-      if (op != HBM_ROW_REFPB) continue;
-      seen.banks[g].push_back(bank);
-      seen.cycles[g].push_back(now);
+  // the model starts from the pointer after reset, so it must see the first REFpb of every PC
+  uint64_t early = 0;
+  for (int g = 0; g < kNumPcs; g++) early += tb.pcs[size_t(g)]->refpb();
+  if (early) {
+    tb.fail(text(int64_t(early)) + " REFpbs came before the test watched the command buses");
+    return;
+  }
 
-      // the banks passed over since the last REFpb must not be certain candidates
-      if (g != kTargetPc || !busy_phase || seen.banks[g].size() < 2) continue;
-      const HbmPcModel& model = *tb.pcs[size_t(g)];
-      const int previous = seen.banks[g][seen.banks[g].size() - 2];
-      const int window = 20;
-      const bool tick_near = !ticks.empty() && ticks.back() >= now - window;
-      // A REFpb to a bank that owes at most one needs both pace credits. The model's tick can lead
-      // the block's by two cycles, which we count as one refresh either way.
-      const bool two_credits = model.owed(bank) <= 0;
-      const size_t at = size_t(std::find(cycle_order.begin(), cycle_order.end(), previous) - cycle_order.begin());
-      checked++;
-      for (int step = 1; step < kBanks; step++) {
-        const int k = cycle_order[(at + size_t(step)) % size_t(kBanks)];
-        if (k == bank) break;
-        const int owed = model.owed(k) - 1 - (tick_near ? 1 : 0);
-        const bool owes = two_credits ? owed > 1 - tb.timing.pullin_limit : owed >= 2;
-        const bool idle = watch.last_outstanding[k] < now - window;
-        const bool closed = !timing.open(k) && timing.closed_at(k) < now - window - tb.timing.rp;
-        const bool rested = timing.refreshed_at(k) < now - window - tb.timing.rfcpb;
-        if (owes && idle && closed && rested) {
-          if (skips++ < 4) {
-            tb.fail("PC " + text(g) + ": REFpb to bank " + text(bank) + " after bank " + text(previous) +
-                    " passed over idle bank " + text(k) + ", which owes " + text(model.owed(k)));
-          }
-          break;
-        }
-      }
-    }
-    if (tb.tick_now[0]) ticks.push_back(now);
+  tb.on_cycle = [&] {
+    const uint64_t refresh_pre = watch.refresh_pre;
+    watch.cycle();
+    pointers.cycle(watch.refresh_pre != refresh_pre);
   };
 
-  auto mark = [&seen] {
+  auto mark = [&pointers] {
     std::vector<size_t> from(kNumPcs);
-    for (int g = 0; g < kNumPcs; g++) from[size_t(g)] = seen.banks[g].size() + 4;
+    for (int g = 0; g < kNumPcs; g++) from[size_t(g)] = pointers.pc(g).banks.size();
     return from;
   };
 
-  // every PC idle at the reset period
+  // every PC idle at the reset period, from the first REFpb after reset
   // The pace counter is held through the 1,024 cycles of reset recovery, so the first REFpbs come
   // late and this phase runs longer than the later ones.
   std::vector<size_t> from = mark();
   tb.run(3000);
-  std::vector<int> order_cold;
-  const int fixed_cold = check_idle_cycle(tb, seen, from, "tREFI 1560", order_cold, reported);
+  const int in_turn_cold = check_idle_phase(tb, pointers, from, "tREFI 1560", reported);
 
-  // reads on four banks at a time, against the cold order or, without one, ascending banks
-  cycle_order = order_cold;
-  if (cycle_order.size() != size_t(kBanks)) {
-    cycle_order.clear();
-    for (int b = 0; b < kBanks; b++) cycle_order.push_back(b);
-  }
-  busy_phase = true;
-  const size_t busy_from = seen.banks[kTargetPc].size();
+  // reads on four banks at a time
+  const RefreshPointer& target = pointers.pc(kTargetPc);
+  const size_t busy_from = target.banks.size();
+  const uint64_t to_pointer_before = target.to_pointer, past_pointer_before = target.past_pointer;
   const int first_busy = int(tb.rng.below(16));
   for (int phase = 0; phase < 2 && !tb.stalled; phase++) {
     std::vector<int> busy;
@@ -1540,20 +1677,20 @@ void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
   }
   if (!watch.wait_all(20000, "the reads to the busy banks")) return;
   tb.run(100);
-  busy_phase = false;
-  const size_t busy_to = seen.banks[kTargetPc].size();
+  const size_t busy_to = target.banks.size();
+  const uint64_t busy_to_pointer = target.to_pointer - to_pointer_before;
+  const uint64_t busy_past_pointer = target.past_pointer - past_pointer_before;
 
   // every PC idle and every stack hot
   for (int s = 0; s < kNumStacks; s++) tb.temp[s].set(230);
   tb.run(200);
   uint64_t refab_before = 0;
-  for (int g = 0; g < kNumPcs; g++) refab_before += seen.refab[g];
+  for (int g = 0; g < kNumPcs; g++) refab_before += pointers.pc(g).refab;
   from = mark();
   tb.run(uint64_t(trefi / 2 + 600));
-  std::vector<int> order_hot;
-  const int fixed_hot = check_idle_cycle(tb, seen, from, "hot", order_hot, reported);
+  const int in_turn_hot = check_idle_phase(tb, pointers, from, "hot", reported);
   uint64_t refab_hot = 0;
-  for (int g = 0; g < kNumPcs; g++) refab_hot += seen.refab[g];
+  for (int g = 0; g < kNumPcs; g++) refab_hot += pointers.pc(g).refab;
   refab_hot -= refab_before;
   for (int s = 0; s < kNumStacks; s++) tb.temp[s].set(100);
 
@@ -1566,15 +1703,15 @@ void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
   tb.run(200);
   from = mark();
   tb.run(800 + 500);
-  std::vector<int> order_800;
-  const int fixed_800 = check_idle_cycle(tb, seen, from, "tREFI 800", order_800, reported);
+  const int in_turn_800 = check_idle_phase(tb, pointers, from, "tREFI 800", reported);
 
   // no REFpb to a bank with a queued request, from the channel order after the run
   watch.derive_enqueue_bounds();
   uint64_t busy_refpb = 0, waiting_refpb = 0;
-  const std::vector<int>& banks = seen.banks[kTargetPc];
+  const std::vector<int>& banks = target.banks;
+  const std::vector<int64_t>& cycles = target.cycles;
   for (size_t i = busy_from; i < busy_to; i++) {
-    const int64_t t = seen.cycles[kTargetPc][i];
+    const int64_t t = cycles[i];
     for (const OrderRequest& r : watch.requests) {
       if (r.bank == banks[i] && r.handshake < t && r.served > t) {
         waiting_refpb++;
@@ -1590,18 +1727,17 @@ void test_refresh_round_robin(TopBench& tb, std::vector<std::string>& notes) {
   }
   tb.on_cycle = nullptr;
   tb.drain();
-  if (checked < 10) tb.fail("only " + text(int64_t(checked)) + " REFpbs were checked against the round-robin under traffic");
-  auto order_text = [](const std::vector<int>& order) {
-    std::string t;
-    for (int b : order) t += (t.empty() ? "" : ",") + text(b);
-    return order.empty() ? std::string("none") : t;
-  };
-  notes.push_back("PCs with one fixed idle cycle: " + text(fixed_cold) + " of " + text(kNumPcs) + " at tREFI 1560 (target " +
-                  order_text(order_cold) + "), " + text(fixed_hot) + " hot, " + text(fixed_800) + " at tREFI 800; " +
-                  text(int64_t(refab_hot)) + " REFab on idle hot PCs; " + text(int64_t(watch.refresh_pre)) +
-                  " PREs for refresh on the target PC; " + text(int64_t(checked)) +
-                  " REFpbs checked against the round-robin under traffic, " + text(int64_t(skips)) + " passed over an idle bank, " +
-                  text(int64_t(busy_refpb)) + " went to a bank with a queued request (" + text(int64_t(waiting_refpb)) +
+  const uint64_t busy_refpbs = busy_to - busy_from;
+  if (busy_refpbs < 10) tb.fail("only " + text(int64_t(busy_refpbs)) + " REFpbs on the target PC under traffic");
+  if (busy_past_pointer == 0) tb.fail("no REFpb under traffic passed over a bank, so no busy bank was postponed");
+  notes.push_back("PCs whose every REFpb went to the bank at the pointer, from bank 0 ascending: " + text(in_turn_cold) +
+                  " of " + text(kNumPcs) + " at tREFI 1560 from reset, " + text(in_turn_hot) + " hot, " +
+                  text(in_turn_800) + " at tREFI 800; " + text(int64_t(refab_hot)) + " REFab on idle hot PCs; " +
+                  text(int64_t(pointers.refresh_pres)) + " PREs for refresh; under traffic on the target PC " +
+                  text(int64_t(busy_refpbs)) + " REFpbs, " + text(int64_t(busy_to_pointer)) + " to the pointer and " +
+                  text(int64_t(busy_past_pointer)) + " past it, " + text(int64_t(pointers.faults)) +
+                  " passed over a bank that could take one, " + text(int64_t(busy_refpb)) +
+                  " went to a bank with a queued request (" + text(int64_t(waiting_refpb)) +
                   " to one with a request past its handshake)");
 }
 
