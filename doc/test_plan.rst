@@ -218,7 +218,8 @@ test adds to these checks.
      - no batch ended above the low watermark within 15 cycles of its last WR, and one batch down to
        the low watermark from a queue above the high one; writes per batch reported
    * - bandwidth and p99 latency targets, migration share
-     - perf_full, rate_cap, perf_half_p99 and refresh_spread_p99 (known failures)
+     - perf_full, rate_cap, perf_half_p99 and refresh_spread_p99, in both builds (known failures:
+       perf_full in the small build, perf_half_p99 and refresh_spread_p99 in the large)
      - R and W beats per port, p99 with hot refresh against refresh off on the same seed, copy rate and host beats lost
    * - p99 latency at partial load, reported only
      - perf_half, refresh_spread

@@ -88,13 +88,13 @@ counted.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| R beats per cycle per port, random 64 B, 2:1, all ports, hot refresh, 10,000 cycles after 2,500 of warm-up | 0.9 or more | 0.919 to 0.923 | `make test` (perf_full) |
-| W beats per cycle per port, same run | 0.45 or more | 0.459 to 0.461, with 1.71 WRs per write batch on average (1.54 to 1.87 per PC) | `make test` (perf_full) |
-| p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 232 against 246 cycles (-5.7%) | `make test` (perf_full) |
-| p99 read latency at half load, hot against off | no more than 15% above | 99 against 78 cycles (+26.9%), missed, listed | `make test` (perf_half_p99) |
+| R beats per cycle per port, random 64 B, 2:1, all ports, hot refresh, 10,000 cycles after 2,500 of warm-up | 0.9 or more | 0.919 to 0.923; small build 0.622 and 0.660 (missed, listed) | `make test` (perf_full, both builds) |
+| W beats per cycle per port, same run | 0.45 or more | 0.459 to 0.461, with 1.71 WRs per write batch on average (1.54 to 1.87 per PC); small build 0.311 and 0.329 (missed, listed), with 1.76 WRs per write batch (1.60 to 1.95 per PC) | `make test` (perf_full, both builds) |
+| p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 232 against 246 cycles (-5.7%); small build 138 against 128 (+7.8%) | `make test` (perf_full, both builds) |
+| p99 read latency at half load, hot against off | no more than 15% above | 99 against 78 cycles (+26.9%), missed, listed; small build 109 against 99 (+10.1%) | `make test` (perf_half_p99, both builds) |
 | p99 read latency at 0.4 and 0.7 load, hot against off | no more than 15% above | 98 against 73 cycles (+34.2%) at 0.4 load and 104 against 90 (+15.6%) at 0.7 load, both missed, listed | `make test` (refresh_spread_p99) |
-| copy rate of one migration at the reset rate cap | 10% of one port or less | 0.0867 lines per cycle idle, 0.0444 under full host load | `make test` (top_mig_rate_cap) |
-| host bandwidth lost while that migration runs | 10% of one port or less | R 0.004 beats per cycle summed over the four ports (0.1%), W none (-0.006, within run-to-run noise) | `make test` (top_mig_rate_cap) |
+| copy rate of one migration at the reset rate cap | 10% of one port or less | 0.0867 lines per cycle idle, 0.0444 under full host load; small build, four buckets within its one stack, 0.0847 idle and 0.0359 under load | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
+| host bandwidth lost while that migration runs | 10% of one port or less | R 0.004 beats per cycle summed over the four ports (0.1%), W none (-0.006, within run-to-run noise); small build R 0.039 (3.8%) and W 0.090 (9.9%) summed over its two ports | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
 | PC scheduler with refresh slice, cells | under 6,000 | 10,271 (missed, listed) | `make synth-pc` |
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +855.5 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 547 of 549 line points (99.6%), 732 of 736 branch points (99.5%) | `make coverage` |
@@ -129,7 +129,8 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | issue | reason |
 |---|---|
 | The PC scheduler with its refresh slice is 10,271 cells against the 6,000 target. | This is the fourth structure (14,727, then 11,641, then 8,937, then 10,211, and 10,271 after the aged PRE was freed from the bank-group ACT spacings). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,061 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. `doc/architecture.rst` has the budget with each part measured. |
-| p99 read latency with hot refresh at partial load in the large build is 27% above refresh off at half load, 34% at 0.4 load and 16% at 0.7 load, against the 15% target. | This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. perf_half_p99 and the large build's refresh_spread_p99 fail on it and are listed in `dv/known_failures.txt`. |
+| p99 read latency with hot refresh at partial load in the large build is 27% above refresh off at half load, 34% at 0.4 load and 16% at 0.7 load, against the 15% target. | This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in `dv/known_failures.txt`. In the small build perf_half_p99 passes (109 against 99 cycles, +10.1%). |
+| The small build sustains R 0.622 and 0.660 and W 0.311 and 0.329 beats per cycle on its two ports at full load with hot refresh, against the 0.9 and 0.45 target. | small.perf_full fails on it and is listed in `dv/known_failures.txt`, and its p99 at full load is met (+7.8%). With 8 PCs per port instead of 16, each PC carries twice the large build's load with half its queue depth. No run has yet isolated the cause. |
 | After a block reset the refresh credits restart at zero, so the DRAM's refresh allowance is not kept across a block reset. | The DRAM is not reset, and the block cannot know what it owed before the reset. Refreshes owed then, and those of the reset and its 1,024 recovery cycles, are not paid back, so a bank can pass its postponement allowance and data kept in the DRAM across a block reset can lose its retention margin. |
 | With a tick period under 8 x tRFCpb more forced REFabs occur. | The two shared refresh timers allow two REFpbs in flight per PC. |
 | Formal depth is short of some cases. | The migration proofs start after a simulated reset and software start, in a region of two lines per bucket (below the smallest size the register block takes) that moves one bucket into the only hole of a full region. With any host traffic they end at step 12, after the first copy read and before its copy write. The copy write, host requests after it and the table swap (step 20) are reached at depth 22 only with one host write or one host read in the run, so write_before_copy_to_old and read_before_copy_to_old, which compare two host requests, stop at step 12. A walk over several moving buckets is checked in simulation only. The scheduler proofs are bounded: timing, recovery and refresh allowance at depth 36 (one pair of ticks), issue, address and same-line order at depth 16, the internal invariants at depth 18, and the scheduler is proved with 4 banks, not 16. The oldest request's service bound is checked in formal only at the smallest timings (63 cycles, depth 74, `formal_sched_progress`). At other timings it is checked in simulation only. |
