@@ -14,6 +14,7 @@
 #include "Vhbc_rebal_tb.h"
 #include "dv_rand.h"
 #include "verilated.h"
+#include "visit_model.h"
 #include "walk_model.h"
 
 #ifndef BUILD_NAME
@@ -30,7 +31,7 @@ using walk::Table;
 
 const int kThermLatency = 4;    // cycles from a code at the pins to the hot flag
 const int kGroupGap = 4;        // cycles that join a report to the writes of the same visit
-const int kDecide = 100;        // cycles a visit may take to decide before its first write or report
+const int kDecide = 100;        // wait margin for a visit's decision, which comes 65 cycles in
 const int kVisitSlack = 172;    // that, 64 staging writes and the start
 const int kAbandonAfter = 200;  // cycles without a write before an unfinished visit counts as dropped
 const int kSwapTail = 2;        // engine cycles with busy set after the swap
@@ -95,31 +96,6 @@ int walk_moves(const Table& table, const Table& staging) {
   return n;
 }
 
-// Which plain reading of the rules a visit in a case left open followed, for the notes only.
-std::string reading(const walk::State& state, int r, const Table& staging, int reports) {
-  const Table& table = state.table[r];
-  int source = -1;
-  for (int i = 0; i < kEntries && source < 0; i++) {
-    if (staging[size_t(i)] != table[size_t(i)]) source = table[size_t(i)].stack;
-  }
-  const int moved = walk_moves(table, staging);
-  std::string text = "moved " + std::to_string(moved) + (reports ? " and reported" : "");
-  if (source < 0 || state.stacks < 2) return text;
-  const int target = 1 - source;
-  const walk::RegionSetup& setup = state.region[r];
-  const int count = walk::count_on(table, source);
-  const int free = int(walk::free_slots(table, setup, target).size());
-  const int over = count - setup.home[source];
-  const int under = setup.home[target] - walk::count_on(table, target);
-  std::vector<std::string> fits;
-  if (moved == std::min({state.step, std::max(over, 0), free})) fits.push_back("the source's excess");
-  if (moved == std::min({state.step, std::max(std::min(over, under), 0), free})) fits.push_back("the smaller of excess and shortfall");
-  if (moved == std::min({state.step, std::max(count - state.floor, 0), free})) fits.push_back("the floor share");
-  text += " from stack " + std::to_string(source);
-  for (size_t i = 0; i < fits.size(); i++) text += (i ? ", " : ", fits ") + fits[i];
-  return text;
-}
-
 // THE BENCH
 class Bench {
  public:
@@ -153,10 +129,9 @@ class Bench {
   int visits_reported = 0;
   int entries_moved = 0;
   int visits_dropped = 0;
-  int open_cases = 0;
-  std::map<std::string, int> open_seen;  // what the design did where the documents leave it open
   int writes_seen = 0;
   std::vector<int64_t> report_cycles;
+  int report_tail = 0;  // cycles of a reporting visit, once the interval test has seen one
   std::map<int, int> moves_by_region;
 
   std::function<void()> on_cycle;
@@ -272,7 +247,6 @@ class Bench {
     swap_region = region;
     if (table) swap_table = *table;
     external_busy_ = true;
-    busy_log_.push_back({busy_start, busy_until + 1});
     disturb();
   }
 
@@ -389,6 +363,15 @@ class Bench {
     const bool write = top.table_wr_valid;
     const bool start = top.auto_start;
     const bool report = top.evt_noslot;
+    walk::Ports seen;
+    seen.write = write;
+    seen.region = top.table_wr_region;
+    seen.index = top.table_wr_index;
+    seen.entry = {int(top.table_wr_stack), int(top.table_wr_slot)};
+    seen.start = start;
+    seen.report = report;
+    const std::string timing = visits_.step(cycle, {!rst_n, driven_busy_, interval, &state}, seen);
+    if (!timing.empty()) fail("visit timing: " + timing);
     for (int s = 0; s < stacks; s++) {
       const bool hot = (top.hot >> s) & 1;
       const int code = (top.temp_code >> (8 * s)) & 0xFF;
@@ -447,79 +430,56 @@ class Bench {
   }
 
   // Lets the walk run until every region given rests, with the hot flags as they are, and checks
-  // that each rests at a table the model reaches by repeating its visit, in as many visits. Where
-  // the model allows two outcomes (fewer free slots than entries to move), either final table is
-  // taken. Returns the number of visits that moved.
+  // that each rests at the table the model reaches by repeating its visit, in as many visits.
+  // Returns the number of visits that moved.
   int walk_to_rest(const std::vector<int>& regions, int64_t limit_per_visit) {
     if (!ok()) return 0;
     struct Final {
       Table table;
-      int visits;
+      int visits = 0;
     };
-    std::map<int, std::vector<Final>> finals;
+    std::map<int, Final> finals;
     std::map<int, int> before;
     int total = 0;
     for (int r : regions) {
-      std::vector<Final> open = {{state.table[r], 0}};
       walk::State model = state;
-      while (!open.empty()) {
-        const Final f = open.back();
-        open.pop_back();
+      Final f{state.table[r], 0};
+      for (;;) {
         model.table[r] = f.table;
-        const walk::Prediction p = walk::predict(model, r);
-        if (p.open) fail("bench: the walk of region " + std::to_string(r) + " reaches a case left open (" + p.gap + ")");
-        bool rests = true;
-        for (const walk::Outcome& o : p.outcomes) {
-          if (o.moves == 0) continue;
-          rests = false;
-          open.push_back({walk::apply_moves(f.table, model.region[r], o.source, o.target, o.moves), f.visits + 1});
-        }
-        if (rests || p.outcomes.size() > 1) finals[r].push_back(f);
+        const walk::Outcome o = walk::decide(model, r);
+        if (o.moves == 0) break;
+        f.table = walk::apply_moves(f.table, model.region[r], o.source, o.target, o.moves);
+        f.visits++;
       }
+      finals[r] = f;
       before[r] = moves_by_region[r];
-      int most = 0;
-      for (const Final& f : finals[r]) most = std::max(most, f.visits);
-      total += most;
+      total += f.visits;
     }
-    // A table with two outcomes counts as final once a report has come after it was reached.
-    std::map<int, Table> last_table;
-    std::map<int, size_t> reports_at;
-    auto rested_at = [&](int r) -> const Final* {
-      if (last_table.count(r) == 0 || last_table[r] != state.table[r]) {
-        last_table[r] = state.table[r];
-        reports_at[r] = report_cycles.size();
-      }
-      for (const Final& f : finals[r]) {
-        if (state.table[r] != f.table) continue;
-        if (walk::predict(state, r).outcomes.size() == 1 || report_cycles.size() > reports_at[r]) return &f;
-      }
-      return nullptr;
-    };
     auto rested = [&] {
       if (engine_busy) return false;
       for (int r : regions) {
-        if (!rested_at(r)) return false;
+        if (state.table[r] != finals[r].table) return false;
       }
       return true;
     };
     const int64_t limit = limit_per_visit * (total + 1) * std::max(enabled_count(), 1);
     run_until(rested, limit, std::to_string(regions.size()) + " regions to rest after " + std::to_string(total) + " visits");
     for (int r : regions) {
-      const Final* f = rested_at(r);
-      if (!f) {
+      const Final& f = finals[r];
+      if (state.table[r] != f.table) {
         const walk::RegionSetup& rs = state.region[r];
         fail("region " + std::to_string(r) + " (budgets " + std::to_string(rs.budget[0]) + " and " +
              std::to_string(rs.budget[1]) + ", home shares " + std::to_string(rs.home[0]) + " and " +
              std::to_string(rs.home[1]) + ") after " + std::to_string(moves_by_region[r] - before[r]) +
-             " visits:" + table_diff(state.table[r], finals[r].front().table));
+             " visits:" + table_diff(state.table[r], f.table));
         if (trace) {
           std::printf("  region %d step %d floor %d hot %d %d table:", r, state.step, state.floor, state.hot[0], state.hot[1]);
           for (const Entry& e : state.table[r]) std::printf(" %s", entry_text(e).c_str());
           std::printf("\n");
         }
-      } else if (moves_by_region[r] - before[r] != f->visits) {
+      } else if (moves_by_region[r] - before[r] != f.visits) {
         fail("region " + std::to_string(r) + " took " + std::to_string(moves_by_region[r] - before[r]) +
-             " visits to a table the model reaches in " + std::to_string(f->visits));
+             " visits to a table the model reaches in " + std::to_string(f.visits));
       }
     }
     return total;
@@ -642,8 +602,6 @@ class Bench {
       visit_.reports++;
       visit_.last = cycle;
     }
-
-    liveness();
   }
 
   void open_visit() {
@@ -692,18 +650,12 @@ class Bench {
 
     std::string reason;
     bool matched = false;
-    bool open_case = false;
     int moved = 0;
     if (seen.wrote) {
       for (const walk::State* s : states) {
-        const walk::Prediction p = walk::predict(*s, v.region);
-        const std::string why = walk::judge(p, s->table[v.region], s->region[v.region], seen);
+        const std::string why = walk::judge(walk::decide(*s, v.region), s->table[v.region], s->region[v.region], seen);
         if (why.empty()) {
           matched = true;
-          if (!p.gap.empty()) {
-            open_case = true;
-            open_seen[p.gap + ": " + reading(*s, v.region, v.entries, v.reports)]++;
-          }
           break;
         }
         if (reason.empty()) reason = why;
@@ -717,7 +669,7 @@ class Bench {
             std::printf("    state: hot %d %d step %d floor %d budget %d %d home %d %d counts %d %d enable %d: %s\n",
                         st->hot[0], st->hot[1], st->step, st->floor, rs.budget[0], rs.budget[1], rs.home[0], rs.home[1],
                         walk::count_on(st->table[v.region], 0), walk::count_on(st->table[v.region], 1), rs.enable,
-                        walk::judge(walk::predict(*st, v.region), st->table[v.region], rs, seen).c_str());
+                        walk::judge(walk::decide(*st, v.region), st->table[v.region], rs, seen).c_str());
           }
           for (int i = 0; i < kEntries; i++) {
             if (v.entries[size_t(i)] != states.back()->table[v.region][size_t(i)]) {
@@ -735,111 +687,17 @@ class Bench {
       entries_moved += moved;
       moves_by_region[v.region]++;
     } else {
-      std::string gap;
       for (const walk::State* s : states) {
         for (int r = 0; r < kRegions && !matched; r++) {
           if (!s->region[r].enable) continue;
-          const walk::Prediction p = walk::predict(*s, r);
-          if (!walk::judge(p, s->table[r], s->region[r], seen).empty()) continue;
-          if (p.gap.empty()) matched = true;
-          else if (gap.empty()) gap = p.gap;
+          matched = walk::judge(walk::decide(*s, r), s->table[r], s->region[r], seen).empty();
         }
-      }
-      if (!matched && !gap.empty()) {
-        matched = open_case = true;
-        open_seen[gap + ": reported"]++;
       }
       if (!matched) {
         fail("no-free-slot report with no enabled region that has a full target and entries to move");
         return;
       }
       visits_reported++;
-    }
-    if (open_case) open_cases++;
-    rotation(v);
-  }
-
-  // ROTATION AND INTERVAL
-  // Visits take the enabled regions in turn, one per REBAL_INTERVAL. The documents do not say whether
-  // the interval runs from one visit's start to the next or from the end of a visit, nor whether it
-  // runs during a migration, so a gap of k turns may lie anywhere from k intervals less the time to
-  // decide, to k intervals plus that time per turn, the length of the last visit and the busy cycles
-  // between. The number of turns is taken only where one k fits.
-  void rotation(const Visit& v) {
-    const bool report_only = !v.started;
-    const int n = enabled_count();
-    const bool fresh = !run_active_ || last_disturb_ >= run_last_ || n != run_regions_ || interval != run_interval_;
-    if (fresh) {
-      run_active_ = true;
-      run_slot_ = 0;
-      run_regions_ = n;
-      run_interval_ = interval;
-      residue_.clear();
-    } else {
-      const int64_t gap = v.first - run_last_;
-      const int64_t busy = busy_between(run_last_, v.first);
-      if (gap < int64_t(interval) - kDecide) {
-        fail("visits " + std::to_string(gap) + " cycles apart with REBAL_INTERVAL " + std::to_string(interval));
-      }
-      std::vector<int64_t> fits;
-      for (int64_t k = 1; k <= 2 * kRegions + 2; k++) {
-        const int64_t low = k * interval - kDecide;
-        const int64_t high = k * (interval + kDecide) + busy + run_length_ + kGroupGap;
-        if (gap >= low && gap <= high) fits.push_back(k);
-      }
-      if (fits.size() == 1) {
-        const int64_t k = fits[0];
-        for (int64_t j = 1; j < k && n > 0; j++) {
-          const int slot = int((run_slot_ + j) % n);
-          for (const auto& [region, residue] : residue_) {
-            if (residue == slot && walk::predict(state, region).must_act()) {
-              fail("region " + std::to_string(region) + " passed over in its turn");
-            }
-          }
-        }
-        run_slot_ += k;
-      } else {
-        residue_.clear();
-        run_slot_ = 0;
-      }
-    }
-    if (n > 0 && !report_only) {
-      const int slot = int(run_slot_ % n);
-      const auto it = residue_.find(v.region);
-      if (it != residue_.end() && it->second != slot) {
-        fail("region " + std::to_string(v.region) + " visited " + std::to_string((slot - it->second + n) % n) +
-             " turns off its rotation of " + std::to_string(n) + " regions");
-      }
-      for (const auto& [region, residue] : residue_) {
-        if (region != v.region && residue == slot) {
-          fail("regions " + std::to_string(region) + " and " + std::to_string(v.region) + " share one turn");
-        }
-      }
-      residue_[v.region] = slot;
-    }
-    run_last_ = v.first;
-    run_length_ = v.last - v.first;
-    while (!busy_log_.empty() && busy_log_.front().second <= run_last_) busy_log_.erase(busy_log_.begin());
-  }
-
-  int64_t busy_between(int64_t from, int64_t to) const {
-    int64_t total = 0;
-    for (const auto& [begin, end] : busy_log_) total += std::max<int64_t>(0, std::min(end, to) - std::max(begin, from));
-    return total;
-  }
-
-  // A region that must act gets a visit within one round of the enabled regions, counted from the
-  // last event that could have held the walk back.
-  void liveness() {
-    if (!state.auto_on || engine_busy || visit_.open) return;
-    const int n = enabled_count();
-    bool must = false;
-    for (int r = 0; r < kRegions && !must; r++) must = state.region[r].enable && walk::predict(state, r).must_act();
-    const int64_t since = std::max({last_end_, busy_fall_, auto_rise_, reset_release_, last_disturb_});
-    if (!must) return;
-    if (cycle - since > int64_t(n + 1) * (interval + kDecide) + kVisitSlack && liveness_errors_++ == 0) {
-      fail("no visit in " + std::to_string(cycle - since) + " cycles with REBAL_INTERVAL " + std::to_string(interval) +
-           " and " + std::to_string(n) + " enabled regions");
     }
   }
 
@@ -852,7 +710,6 @@ class Bench {
     swap_at = refused.empty() ? busy_until - kSwapTail + 1 : -1;
     swap_region = mig_region;
     swap_table = staging;
-    busy_log_.push_back({busy_start, busy_until + 1});
   }
 
   std::unique_ptr<VerilatedContext> context_;
@@ -863,7 +720,6 @@ class Bench {
   int model_code_[kMaxStacks] = {0, 0};
   bool model_hot_[kMaxStacks] = {false, false};
   int hot_errors_ = 0;
-  int liveness_errors_ = 0;
   bool dirty_ = true;
   bool external_busy_ = false;
   bool driven_auto_ = false;
@@ -878,14 +734,7 @@ class Bench {
   int64_t reset_release_ = 0;
   std::deque<Snapshot> history_;
   Visit visit_;
-  bool run_active_ = false;
-  int64_t run_length_ = 0;
-  int64_t run_last_ = 0;
-  int64_t run_slot_ = 0;
-  int run_regions_ = 0;
-  int run_interval_ = 0;
-  std::map<int, int> residue_;
-  std::vector<std::pair<int64_t, int64_t>> busy_log_;
+  walk::VisitModel visits_;
 };
 
 // SETUPS
@@ -918,13 +767,15 @@ Table alternating() {
   return table;
 }
 
-// Counts reports from now over the given number of turns and checks that they come at one steady
-// period of at least the given number of intervals. The period is returned.
+// Counts reports from now over the given number of turns and checks their period. One region
+// reports and the others are quiet, so a turn is every region's interval, 65 cycles for each quiet
+// visit and the length of the reporting visit. That length is 66 or 67 cycles, because the
+// Rebalancer visits section does not say whether the count takes the cycle of the report, and it
+// must be the same in every setting. The period is returned.
 int64_t expect_reports(Bench& tb, int turns, int regions, const std::string& what) {
-  const int64_t low = int64_t(regions) * tb.interval;
-  const int64_t high = int64_t(regions) * (tb.interval + kDecide);
+  const int64_t base = int64_t(regions) * std::max(tb.interval, 1) + 65 * int64_t(regions - 1);
   const size_t first = tb.report_cycles.size();
-  tb.run(int64_t(turns) * high + kDecide);
+  tb.run(int64_t(turns) * (base + 67) + kDecide);
   const size_t seen = tb.report_cycles.size() - first;
   if (tb.ok() && int(seen) < turns) {
     tb.fail(what + ": " + std::to_string(seen) + " no-free-slot reports in " + std::to_string(turns) + " periods");
@@ -933,9 +784,12 @@ int64_t expect_reports(Bench& tb, int turns, int regions, const std::string& wha
   for (size_t i = first + 1; i < tb.report_cycles.size() && tb.ok(); i++) {
     const int64_t gap = tb.report_cycles[i] - tb.report_cycles[i - 1];
     if (period == 0) period = gap;
-    if (gap != period || gap < low || gap > high) {
+    const int64_t tail = gap - base;
+    if (tb.report_tail == 0 && (tail == 66 || tail == 67)) tb.report_tail = int(tail);
+    if (gap != period || tail != tb.report_tail) {
       tb.fail(what + ": reports " + std::to_string(gap) + " cycles apart after " + std::to_string(period) +
-              ", expected one period from " + std::to_string(low) + " to " + std::to_string(high));
+              ", expected " + std::to_string(base) + " plus " +
+              (tb.report_tail ? std::to_string(tb.report_tail) : std::string("66 or 67")));
     }
   }
   return period;
@@ -1022,14 +876,9 @@ void test_target_slots(Bench& tb) {
     tb.run(10);
     tb.set_auto(true);
     tb.walk_to_rest(r, tb.interval + tb.busy_max + 2 * kVisitSlack);
-    if (!walk::predict(tb.state, r).gap.empty()) {
-      tb.run(3 * int64_t(tb.interval + tb.busy_max + kVisitSlack));
-      tb.settle(4000);
-    }
 
     // once the target is full every visit reports and leaves the region as it is
-    const walk::Prediction p = walk::predict(tb.state, r);
-    if (p.must_act() && !p.must_move()) {
+    if (walk::decide(tb.state, r).report) {
       const Table before = tb.state.table[r];
       const int count = tb.visits_reported;
       tb.run(int64_t(tb.interval) * 4 + kVisitSlack);
@@ -1044,8 +893,7 @@ void test_target_slots(Bench& tb) {
   }
   if (tb.ok() && reported < 4) tb.fail("only " + std::to_string(reported) + " rounds ended with a full target");
   tb.notes.push_back(std::to_string(tb.visits_moved) + " visits moved " + std::to_string(tb.entries_moved) +
-                     " entries, " + std::to_string(tb.visits_reported) + " reports, " + std::to_string(tb.open_cases) +
-                     " visits in cases the documents leave open");
+                     " entries, " + std::to_string(tb.visits_reported) + " reports");
 }
 
 // ONE VISIT PER INTERVAL
@@ -1287,8 +1135,7 @@ void test_random(Bench& tb) {
   }
   tb.notes.push_back(std::to_string(tb.visits_moved) + " visits moved " + std::to_string(tb.entries_moved) +
                      " entries, " + std::to_string(tb.visits_reported) + " reports, " +
-                     std::to_string(tb.visits_dropped) + " visits dropped, " + std::to_string(tb.open_cases) +
-                     " in cases the documents leave open");
+                     std::to_string(tb.visits_dropped) + " visits dropped");
 }
 
 // ONE STACK
@@ -1357,7 +1204,6 @@ int main(int argc, char** argv) {
     std::printf("%s rebal_%s_%s (seed %llu, %lld cycles%s%s)\n", ok ? "PASS" : "FAIL", BUILD_NAME, c.name,
                 (unsigned long long)seed, (long long)tb.cycle, notes.empty() ? "" : ", ", notes.c_str());
     for (const std::string& f : tb.failures) std::printf("    %s\n", f.c_str());
-    for (const auto& [what, count] : tb.open_seen) std::printf("  left open, %s: %d visits\n", what.c_str(), count);
     std::fflush(stdout);
     if (ok) {
       passed++;

@@ -76,97 +76,51 @@ inline Table apply_moves(const Table& table, const RegionSetup& setup, int sourc
   return next;
 }
 
-// REPORTS
-enum Report { kReportNever, kReportAlways, kReportEither };
-
+// One visit of a region: entries to move from source to target, and whether it reports a full
+// target. A visit with no move and no report is quiet.
 struct Outcome {
   int source = -1;
   int target = -1;
   int moves = 0;
-  Report report = kReportNever;
+  bool report = false;
+
+  bool quiet() const { return moves == 0 && !report; }
 };
 
-// What one visit of a region may do. Where the documents fix the result, outcomes holds it. Where
-// they fix only the shape of a move, open is set and any shaped move of up to open_limit entries
-// is allowed, with or without a report.
-struct Prediction {
-  std::vector<Outcome> outcomes;
-  bool open = false;
-  int open_limit = 0;
-  std::string gap;
-
-  // The visit must act: exactly one outcome, and it moves or reports.
-  bool must_act() const {
-    return !open && outcomes.size() == 1 && (outcomes[0].moves > 0 || outcomes[0].report == kReportAlways);
-  }
-  bool must_move() const { return !open && outcomes.size() == 1 && outcomes[0].moves > 0; }
-  bool quiet() const { return !open && outcomes.size() == 1 && outcomes[0].moves == 0 && outcomes[0].report == kReportNever; }
-};
-
-// The rules of the Migration section for one visit of region r.
-inline Prediction predict(const State& state, int r) {
-  Prediction p;
+// The rules of the Rebalancer visits section for one visit of region r, with the hot flags of the
+// visit's first edge and REBAL_CTRL of its decision in state.
+inline Outcome decide(const State& state, int r) {
+  Outcome o;
   const Table& table = state.table[r];
   const RegionSetup& setup = state.region[r];
-  if (!state.auto_on || !setup.enable) {
-    p.outcomes.push_back({});
-    return p;
-  }
-  if (state.stacks < 2) {
-    p.outcomes.push_back({-1, -1, 0, kReportEither});
-    p.gap = "one stack, no target";
-    return p;
-  }
+  if (!state.auto_on || !setup.enable || state.stacks < 2) return o;
+  if (state.hot[0] && state.hot[1]) return o;
 
-  int counts[kMaxStacks] = {count_on(table, 0), count_on(table, 1)};
+  const int counts[kMaxStacks] = {count_on(table, 0), count_on(table, 1)};
   int source = -1;
+  int target = -1;
   int want = 0;
-  if (state.hot[0] && state.hot[1]) {
-    p.outcomes.push_back({});
-    return p;
-  }
   if (state.hot[0] != state.hot[1]) {
     source = state.hot[0] ? 0 : 1;
-    want = std::max(0, std::min(state.step, counts[source] - state.floor));
+    target = 1 - source;
+    want = std::min(state.step, counts[source] - state.floor);
   } else {
-    const int home0 = setup.home[0];
-    const int home1 = setup.home[1];
-    if (home0 + home1 != kEntries) {
-      p.open = true;
-      p.open_limit = state.step;
-      p.gap = "home shares that do not add up to 64";
-      return p;
+    // no floor share while both are cold
+    for (int s = 0; s < kMaxStacks; s++) {
+      if (source < 0 && counts[s] > setup.home[s]) source = s;
+      if (target < 0 && counts[s] < setup.home[s]) target = s;
     }
-    if (counts[0] == home0) {
-      p.outcomes.push_back({});
-      return p;
-    }
-    source = counts[0] > home0 ? 0 : 1;
-    const int over = counts[source] - setup.home[source];
-    want = std::min(state.step, over);
-    if (counts[source] - want < state.floor) {
-      p.open = true;
-      p.open_limit = want;
-      p.gap = "floor share on the way back to a home share below it";
-      return p;
-    }
+    if (source < 0 || target < 0) return o;
+    want = std::min({state.step, counts[source] - setup.home[source], setup.home[target] - counts[target]});
   }
+  if (want <= 0) return o;
 
-  const int target = 1 - source;
-  const std::vector<int> slots = free_slots(table, setup, target);
-  if (want == 0) {
-    p.outcomes.push_back({-1, -1, 0, slots.empty() ? kReportEither : kReportNever});
-    if (slots.empty()) p.gap = "nothing to move and no free slot";
-  } else if (slots.empty()) {
-    p.outcomes.push_back({source, target, 0, kReportAlways});
-  } else if (int(slots.size()) < want) {
-    p.outcomes.push_back({source, target, int(slots.size()), kReportEither});
-    p.outcomes.push_back({source, target, 0, kReportAlways});
-    p.gap = "fewer free slots than entries to move";
-  } else {
-    p.outcomes.push_back({source, target, want, kReportNever});
-  }
-  return p;
+  const int free = int(free_slots(table, setup, target).size());
+  o.source = source;
+  o.target = target;
+  o.moves = std::min(want, free);
+  o.report = free == 0;
+  return o;
 }
 
 // A visit as seen at the ports: the staging table it wrote (all 64 entries) or none, and its reports.
@@ -215,33 +169,23 @@ inline std::string move_shape(const Table& table, const Table& staging, const Re
   return "";
 }
 
-// Empty when the visit matches the prediction.
-inline std::string judge(const Prediction& p, const Table& table, const RegionSetup& setup, const Seen& seen) {
+// Empty when the visit matches the outcome.
+inline std::string judge(const Outcome& o, const Table& table, const RegionSetup& setup, const Seen& seen) {
   int source = -1, target = -1, moves = 0;
   if (seen.wrote) {
     const std::string shape = move_shape(table, seen.staging, setup, source, target, moves);
     if (!shape.empty()) return shape;
     if (moves == 0) return "staging written and a migration started that moves nothing";
   }
-  if (p.open && moves <= p.open_limit) return "";
-  for (const Outcome& o : p.outcomes) {
-    if (o.moves != moves) continue;
-    if (moves > 0 && (o.source != source || o.target != target)) continue;
-    if (o.report == kReportNever && seen.reports > 0) continue;
-    if (o.report == kReportAlways && seen.reports == 0) continue;
+  if (o.moves == moves && (moves == 0 || (o.source == source && o.target == target)) && o.report == (seen.reports > 0)) {
     return "";
   }
   std::string text = "moved " + std::to_string(moves);
   if (moves > 0) text += " from stack " + std::to_string(source) + " to " + std::to_string(target);
   text += seen.reports ? " with a report" : " without a report";
-  text += ", expected";
-  for (size_t i = 0; i < p.outcomes.size(); i++) {
-    const Outcome& o = p.outcomes[i];
-    text += (i ? " or " : " ") + std::to_string(o.moves);
-    if (o.moves > 0) text += " from " + std::to_string(o.source) + " to " + std::to_string(o.target);
-    text += o.report == kReportNever ? " without a report" : o.report == kReportAlways ? " with a report" : "";
-  }
-  if (p.open) text += " or up to " + std::to_string(p.open_limit);
+  text += ", expected " + std::to_string(o.moves);
+  if (o.moves > 0) text += " from " + std::to_string(o.source) + " to " + std::to_string(o.target);
+  text += o.report ? " with a report" : " without a report";
   return text;
 }
 

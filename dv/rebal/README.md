@@ -13,19 +13,49 @@ Run it with `make run` (both builds) or `make run-large SEED=n ARGS=--test=in_tu
 
 ## Model
 
-`walk_model.h` holds the walk as the Migration section and the register tables state it, written
-without the RTL. For one visit of a region it gives the source and target stack, the number of
-entries to move and whether the visit must report that the target has no free slot:
+`walk_model.h` holds the outcome of one visit as the Migration and Rebalancer visits sections and the
+register tables state it, written without the RTL. For one visit of a region it gives the source and
+target stack, the number of entries to move and whether the visit reports that the target has no
+free slot:
 
 - one stack hot and the other not: from the hot stack, up to the step, never below the floor share,
-- no stack hot: from the stack above its home share to the one below it, up to the step and no
-  further than the home share,
-- both stacks hot, or one stack only: nothing,
+- no stack hot: from the lowest stack above its home share to the lowest one below it, up to the
+  step, the excess and the shortfall, with no floor share,
+- both stacks hot, one stack only, or nothing to move: no write and no report,
 - the moved entries are the lowest-indexed entries of the source, each to the next lowest slot below
   the target's budget (128 at most) that no entry of the region uses on that stack,
-- a target with no free slot leaves the region as it is and reports.
+- a target with fewer free slots than entries to move takes as many as fit, with no report, and a
+  target with no free slot leaves the region as it is and reports.
 
-Every visit the bench sees is checked against it:
+`visit_model.h` runs the visit timing of the Rebalancer visits section beside the design, cycle by
+cycle, and gives the exact rebalancer outputs of every cycle. Cycle n is the one that edge n ends:
+
+| step | cycle |
+|---|---|
+| idle cycles with automatic mode on and no migration running are counted, and the count returns to 0 with automatic mode off | every idle cycle |
+| a visit begins, at the next enabled region after the one visited last (the lowest after reset), with the hot flags of this cycle | n, where the count reaches REBAL_INTERVAL (0 acts as 1) |
+| the 64 current entries are read | n + 1 to n + 64 |
+| the move is chosen with REBAL_CTRL of this cycle, and a visit with nothing to move ends | n + 65 |
+| the free slots are counted | n + 66 |
+| the no-free-slot report, which ends the visit | n + 67 |
+| staging entries 0 to 63 in index order, one per cycle, with one pause per slot in use that the slot walk passes on the target | from n + 68 |
+| the start, and the count waits until the migration has ended | the cycle after the 64th write |
+| a visit is cut when automatic mode is off, a migration runs or its region is disabled | any cycle from n + 1 to the start |
+
+The section leaves three points open, and the model follows every choice as a walker of its own. A
+walker is dropped in the first cycle in which the ports differ from what it gives, and the test fails
+when none is left:
+
+- Whether the count takes the cycle of the report, so a reporting visit lasts 66 or 67 cycles. The
+  choice holds for the whole run.
+- Where the pauses fall. A moved entry is written once the walk has passed every slot in use below
+  its own slot, and an unmoved one is written with the pauses of the moved entry before it taken and
+  those of the next one not yet taken.
+- When a cut visit ends, and whether the cycle of the cut still shows the visit's output. A cut
+  visit never starts and writes nothing after its cut, and the bench lets it end at any edge up to
+  64 cycles after the first cycle of the cut.
+
+The bench also checks every visit as a whole:
 
 - A visit that moves writes all 64 staging entries of one region once each and then starts, never
   in the cycle of a write. Unmoved entries repeat the current table. The staging table passes the
@@ -35,19 +65,19 @@ Every visit the bench sees is checked against it:
   turned on or reset) and the end of the visit. A visit that moves nothing writes nothing.
 - Nothing comes out while a migration runs or with automatic mode off in the cycle before, and no
   start comes in a cycle with automatic mode off or with its region disabled.
-- Visits keep one turn per enabled region, a region that must act is not passed over, and a region
-  that must act gets a visit within one more turn than there are enabled regions.
 - Where a walk comes to rest, the table reached and the number of visits taken are those of the
   model repeated from the starting table.
 - The hot flag and THERM_STATUS code follow the pins four cycles later.
 
 ## Tests
 
+Every test runs the visit timing in every cycle from its first reset.
+
 | test | builds | stimulus | checked |
 |---|---|---|---|
 | hot_to_floor | large | seven settings of step (0 to 64), floor share (0 to 70), home shares and budgets (48 to 255), each on a random region: both cold, stack 0 hot, warm inside the hysteresis, both cold, stack 1 hot, both hot, both cold | the tables of every visit, the floor share, the return to the home shares, no visit at rest, warm or with both stacks hot |
 | target_slots | large | twelve targets: scattered slots, a budget cut under slots in use, budgets of 0, 32 to 40, 128, 129, 130, 200 and 255, fewer free slots than entries to move, a step of 100 and 127 | each moved entry at the lowest free slot, a report at every visit once the target is full and the table unchanged |
-| interval | large | a region with a full target at REBAL_INTERVAL 3, 150, 257, 1000 and 2048, then beside two regions at their floor at 400 and 1111 | reports at one steady period, from one to one interval plus 100 cycles per turn, and one report per three turns with three regions |
+| interval | large | a region with a full target at REBAL_INTERVAL 3, 150, 257, 1000 and 2048, then beside two regions at their floor at 400 and 1111 | reports at the period of the visit timing, one interval per region, 65 cycles per quiet visit and 66 or 67 for the reporting one, the same in every setting |
 | in_turn | large | two rounds of three to eight regions with random tables, budgets, home shares, step and floor, one stack hot and then both cold, engine busy 80 to 300 cycles | every region's own sequence of tables, one turn per region, no region passed over |
 | busy | large | migrations of 500 to 1,800 cycles at REBAL_INTERVAL 600, then four software migrations of three to eight intervals that swap another region's table, with automatic mode turned on while they run | nothing while busy, the swapped table used by the next visit |
 | visit_cut | large | automatic mode off, a reset, or the region disabled and loaded again, in the table scan, at the first, a random, the 63rd and the 64th staging write and at the start | no start after a cut, the next visit writes all 64 entries, the walk carries on from the tables as they stand |
@@ -56,23 +86,8 @@ Every visit the bench sees is checked against it:
 
 ## Cases checked by a weaker rule
 
-The Rebalancer visits section of the interface specification gives the result in these cases, but
-the model and the bench check only the weaker rule below. The bench prints what the design did in
-each as a `left open` line in the log, and these lines are not checked.
-
-- Whether REBAL_INTERVAL runs from one visit's start to the next or from the end of a visit, and
-  whether it runs while a migration is busy. A gap of k turns may lie anywhere from k intervals less
-  100 cycles to k intervals plus 100 cycles per turn, the length of the last visit and the busy
-  cycles between. Only a gap shorter than one interval less 100 cycles fails.
-- A target with fewer free slots than entries to move. Either the entries that fit move, with or
-  without a report, or nothing moves and the visit reports.
-- No stack hot with home shares that do not add up to 64, or with a home share below the floor
-  share. Any move of the right shape up to the step (and up to the source's excess over its home
-  share) is taken.
-- A report from a visit with nothing to move and a full target, from a step of 0, and from the small
-  build.
-- The order of the 64 staging writes within a visit.
-- A visit whose region is disabled, or whose inputs change, while it runs.
+The small build has one stack, so no visit there has an output. Its visit timing is seen only as
+the absence of every staging write, start and report.
 
 ## Limits
 
