@@ -315,12 +315,15 @@ Rebalancer walk
 ---------------
 
 The automatic table walk is tested on its own in ``dv/rebal``. A model of the walk, written from
-the Migration section and the register tables of the interface specification, gives for each visit
-the source and target stack, the entries that move, their slots and whether the visit must report
-a full target. The bench checks every visit against it, together with the 64 staging writes before
-the start, nothing while a migration runs or with automatic mode off, no start in a cycle with its
-region disabled, one turn per enabled region, and the table at which each walk comes to rest. The
-bench README lists the stimulus of each test.
+the Migration and Rebalancer visits sections and the register tables of the interface
+specification, gives for each visit the source and target stack, the entries that move, their slots
+and whether the visit reports a full target. A second model runs the visit timing of the Rebalancer
+visits section beside the design and gives the rebalancer outputs of every cycle: the counted idle
+cycles, the region of each visit, its report at edge n + 67, its 64 staging writes in index order from
+edge n + 68 with one pause per used slot passed on the target, and the start in the cycle after the
+last write. The bench checks the outputs of every cycle against it, together with nothing while a
+migration runs or with automatic mode off, no start in a cycle with its region disabled, and the
+table at which each walk comes to rest. The bench README lists the stimulus of each test.
 
 .. list-table::
    :header-rows: 1
@@ -337,7 +340,7 @@ bench README lists the stimulus of each test.
      - the lowest free slot with scattered slots, budgets cut under slots in use and above 128, a full target reported at every visit
    * - interval
      - large
-     - visits at one steady period of at least REBAL_INTERVAL, one per turn with three regions
+     - reports at the period of the visit timing with one and with three regions
    * - in_turn
      - large
      - up to eight regions walking at once, each to its own table, none passed over
@@ -354,15 +357,17 @@ bench README lists the stimulus of each test.
      - small
      - no staging write with one stack
 
-In the following cases the bench checks only a weaker rule than the one that the interface
-specification gives:
+The Rebalancer visits section leaves three points open, and the timing model follows every choice
+until the outputs rule it out:
 
-* whether REBAL_INTERVAL counts from the start or the end of a visit and whether it runs during a
-  migration, so only a gap shorter than the interval fails and the period is bounded loosely,
-* a target with fewer free slots than entries to move,
-* no stack hot with home shares that do not add up to 64, or with a home share below the floor share,
-* whether a visit with nothing to move reports a full target,
-* the order of the staging writes, and a visit whose region or inputs change while it runs.
+* whether the count takes the cycle of a no-free-slot report, so a reporting visit lasts 66 or 67
+  cycles, one choice for a whole run,
+* where the pauses of the slot walk fall between the moved entries,
+* when a cut visit ends, and whether the cycle of the cut still shows its output. The bench lets a
+  cut visit end up to 64 cycles after its cut, a limit of its own.
+
+In the small build no visit has an output, so its visit timing is checked only as the absence of
+every staging write, start and report.
 
 Model build
 -----------
