@@ -183,8 +183,9 @@ test adds to these checks.
      - reset_under_traffic, reset_during, migration_live
      - no response during reset, the model with memory forgotten, no hold or busy left
    * - reset with the DRAM running, recovery
-     - reset_keeps_dram, reset_recovery
-     - no command for 1,024 PHY-ready cycles, a lone PREA first, tRP before the first ACT or refresh
+     - reset_keeps_dram, reset_recovery, every test for the PREA edge
+     - no command for 1,024 PHY-ready cycles, a lone PREA first, registered at the edge at which the
+       tick model of its stack stops holding the tick counter, tRP before the first ACT or refresh
    * - software migration, start check, table swap
      - eight_buckets, sw, two_bucket_swap, swap_region_full, staging_write_busy, status_walk
      - TABLE and STAGING, MIG_STATUS codes, CNT_MIG_LINES, buckets lowest first and each from offset 0

@@ -147,6 +147,9 @@ void TopBench::sample_outputs() {
   Vhbc_top& top = *dut;
 
   if (!rst_n) {
+    for (int64_t& edge : recovered_edge_) edge = -1;
+    for (bool& checked : recovery_checked_) checked = false;
+
     // The first edges in reset let the reset synchronizer settle after a random start.
     if (++reset_cycles_ < 3) return;
     for (int g = 0; g < kNumPcs; g++) {
@@ -179,6 +182,7 @@ void TopBench::sample_outputs() {
     for (int s = 0; s < kNumStacks; s++) {
       tick_now[s] = tickers[size_t(s)]->edge(tlm.regs.refresh_enable(), phy_ready[s], temp[s].value());
       if (tick_now[s]) ticks_seen[s]++;
+      if (recovered_edge_[s] < 0 && tickers[size_t(s)]->recovered()) recovered_edge_[s] = int64_t(cycle);
       deadline_now[s] = deadline_tickers[size_t(s)]->edge(tlm.regs.refresh_enable(), phy_ready[s], temp[s].value());
     }
   }
@@ -202,6 +206,21 @@ void TopBench::sample_outputs() {
       strb = uint32_t(get_bits(top.hbm_wdata_strb, g * 32, 32));
     }
     HbmPcModel& model = *pcs[size_t(g)];
+
+    // The recovery PREA is registered at the edge at which the tick counter stops being held
+    // (Clock and reset), so it fixes the tick model's start on the block's own edge.
+    if (!recovery_checked_[g] && (row.valid || col.valid)) {
+      recovery_checked_[g] = true;
+      const int64_t registered = int64_t(cycle) - 1;
+      if (!row.valid || row.op != HBM_ROW_PREA || col.valid) {
+        fail("PC " + std::to_string(g) + ": the first command after reset is not the recovery PREA");
+      } else if (registered != recovered_edge_[stack]) {
+        fail("PC " + std::to_string(g) + ": recovery PREA registered at edge " + std::to_string(registered) +
+             ", the tick model of stack " + std::to_string(stack) + " left its recovery at edge " +
+             std::to_string(recovered_edge_[stack]));
+      }
+    }
+
     model.edge(cycle, row, col, wvalid, wvalid ? wdata : nullptr, strb);
     if (tick_now[stack]) model.refresh_tick();
     model.deadline_check = check_hot_deadline;

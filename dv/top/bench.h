@@ -186,6 +186,10 @@ class TopBench {
   bool deadline_now[kNumStacks] = {};
   static const int kResetSyncEdges = 2;
   int edges_out_of_reset_ = 0;
+  // Edge at which each tick model left its reset recovery, -1 before, and the PCs whose recovery
+  // PREA has been checked against it.
+  int64_t recovered_edge_[kNumStacks] = {};
+  bool recovery_checked_[kNumPcs] = {};
 };
 
 #endif

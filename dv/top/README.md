@@ -35,6 +35,9 @@ and the block libraries and bound checkers are left out. `make gate` builds it t
 
 - Reset is asserted for 8 cycles, then PHY-ready rises per stack a few cycles apart. Random
   initial state comes from `--x-initial unique` with the seed taken from the test name.
+- After every reset the first command of each PC must be its recovery PREA, registered at the edge
+  at which the tick model of its stack stops holding the tick counter (Clock and reset), so the
+  tick model starts on the block's own edge.
 - The tables are programmed over APB before traffic. Every APB write and read is checked against
   the register model, including refused writes.
 - Host agents insert random gaps on AW, W and AR, drop RREADY and BREADY at random, send W beats
