@@ -134,7 +134,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | With a tick period under 8 x tRFCpb more forced REFabs occur. | The two shared refresh timers allow two REFpbs in flight per PC. |
 | Formal depth is short of some cases. | The migration proofs start after a simulated reset and software start, in a region of two lines per bucket (below the smallest size the register block takes) that moves one bucket into the only hole of a full region. With any host traffic they end at step 12, after the first copy read and before its copy write. The copy write, host requests after it and the table swap (step 20) are reached at depth 22 only with one host write or one host read in the run, so write_before_copy_to_old and read_before_copy_to_old, which compare two host requests, stop at step 12. A walk over several moving buckets is checked in simulation only. The scheduler proofs are bounded: timing, recovery and refresh allowance at depth 36 (one pair of ticks), issue, address and same-line order at depth 16, the internal invariants at depth 18, and the scheduler is proved with 4 banks, not 16. The oldest request's service bound is checked in formal only at the smallest timings (63 cycles, depth 74, `formal_sched_progress`). At other timings it is checked in simulation only. |
 | The postponement limit holds only while REF_TREFI / 2 is at least tRFCab and the forced refresh time F, and the block does not check the timing registers against it. | The interface specification (Refresh) gives F = NUM_BANKS + 1 + max(tRFCpb, tRREFD, tRC, tRP + max(tRAS, tRCD, WL + 2 + tWR, tRTP)), 81 cycles at the reset values against a hot period of 780. The formal run with every timing free that broke the limit (REF_TREFI 32, tWR 3, tRP 4) has F = 18 with its 4 banks. sched_forced_refresh_time keeps the limit with F equal to the hot period and breaks it one cycle past, for every term but tRFCpb. Since a REFpb that takes a bank off the limit cancels the forced refresh, the tRFCpb profile reaches 45 of its 48 cycles and no REFab at the bound, so that term of F is no longer shown to be reached. Settings that only just meet the rule leave few cycles for column commands. |
-| The HBM command model's owed counts take a tick with nothing to pin the early side. | Every top-level test checks that each PC's recovery PREA is registered at the edge at which its stack's tick model stops holding the tick counter, so a tick model that starts one edge early or late fails at once. The owed count still takes each tick from the next cycle on with only the late side shown: an owed count that took the tick in its own cycle passed reset_recovery, refresh_pace, refresh_hot, row_hit_refresh_due and refresh_round_robin in the small build, because a tick only ever lets the block refresh more. Only a REFab registered exactly at the next tick would show it, and that needs a forced refresh of exactly F cycles at a tick period of F, which no top-level test sets up. The postponement and pull-in bounds alone would not catch even a tick two cycles late, because a forced REFab comes at least tRP after its PREA and pull-in keeps one refresh of margin. |
+| No test shows when a tick enters the HBM command model's owed counts. | Every top-level test checks that each PC's recovery PREA is registered at the edge at which its stack's tick model stops holding the tick counter, and the thermal bench checks the tick generator against the tick model in every cycle, so the model's ticks fall on the block's own edges. A tick model started one edge early or late fails at the first recovery (run with one_pc_single, reset_recovery and refresh_pace). The owed count takes each tick from the next cycle on, as the Refresh section gives it, but owed counts that took the tick one edge earlier passed reset_recovery, refresh_pace, refresh_hot, row_hit_refresh_due and refresh_round_robin in the small build, and one edge later passed those and refresh_spread, phy_ready_drop and tick_hot_late. A tick only ever lets the block refresh more, and pull-in keeps one refresh of margin, so the block's commands never come within a cycle of either bound. Only a REFab registered exactly at the next tick would show the early side, and that needs a forced refresh of exactly F cycles at a tick period of F, which no top-level test sets up. |
 | In the top-level benches each migration property instance watches one line. | One instance watches the first line the engine copies, from its copy read on, and takes few host writes in most tests. The other watches device line 0 from reset, and only top_mig_first_line_hammer aims traffic at it. A fault that misplaces writes to other lines is caught by the read checks and the map checker alone. |
 | Mutant row 9 is waived. | It changes only the reset value of the read tracker's `id_q`, which is read only behind its entry's valid bit, so no simulation can see it. Its eqy proof did not finish one partition in 11 minutes, and the Yosys equivalence passes did not finish their first structural step on the read path in 10 minutes, so it is not claimed as equivalent. It is one of the two waivers the requirements allow. |
 | The four scheduler rows of the mutant table were drawn on the changed RTL with the shares of the RTL before the change. | The scheduler, timing, refresh and derived-timing files were under change when the shares were computed, so their rows (27 to 30) were drawn afterwards, one each as the shares gave. The shares were not computed again. |
