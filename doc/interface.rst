@@ -596,17 +596,22 @@ counts the target's free slots at edge n + 66. The move is chosen as follows:
   nothing is reported.
 
 A visit with nothing to move ends at edge n + 65 without a write or report. Otherwise a target with
-no free slot sets INT_STATUS bit 3 at edge n + 67 and ends the visit. A visit that moves writes STAGING entries 0
-to 63 in index order, one per cycle from edge n + 68, with a pause of one cycle for every slot in use
-that the walk passes over on the target. Each write sets MIG_REGION to the region. An unmoved entry
-is written as it stands in the current table. The start follows in the cycle after the 64th write,
+no free slot ends the visit at edge n + 66, so the count takes the cycle after it, and INT_STATUS
+bit 3 is set at edge n + 67. A visit that moves writes STAGING entries 0 to 63 in index order, one
+per cycle from edge n + 68. The moved entries take the target's free slots in ascending order, and
+the walk pauses one cycle for every slot in use that it passes over. The pauses come just before the
+write of the moved entry that takes the next free slot. Each write sets MIG_REGION to the region.
+An unmoved entry is written as it stands in the current table. The start follows in the cycle after
+the 64th write. The rebalancer then waits four more cycles, whether the start was made or dropped,
 and after a start the count begins again when the migration has ended.
 
 A visit is dropped without a start if automatic mode is clear, a migration runs or its region is
 disabled in any cycle from edge n + 1 to the cycle of the start. A CTRL write that clears automatic
 mode, or a REGION_CFG write that disables the region, with its access phase in the cycle of the 64th
 staging write therefore drops the start. A CTRL write that clears automatic mode in the cycle of the
-start leaves the migration running. The staging entries already written stay as written.
+start leaves the migration running. The staging entries already written stay as written. A visit
+dropped before the cycle of its start ends at the edge that ends the cycle of the drop, and the count
+takes the next cycle.
 
 Temperature
 ~~~~~~~~~~~
