@@ -135,7 +135,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | Formal depth is short of some cases. | The migration proofs start after a simulated reset and software start, in a region of two lines per bucket (below the smallest size the register block takes) that moves one bucket into the only hole of a full region. With any host traffic they end at step 12, after the first copy read and before its copy write. The copy write, host requests after it and the table swap (step 20) are reached at depth 22 only with one host write or one host read in the run, so write_before_copy_to_old and read_before_copy_to_old, which compare two host requests, stop at step 12. A walk over several moving buckets is checked in simulation only. The scheduler proofs are bounded: timing, recovery and refresh allowance at depth 36 (one pair of ticks), issue, address and same-line order at depth 16, the internal invariants at depth 18, and the scheduler is proved with 4 banks, not 16. The oldest request's service bound is checked in formal only at the smallest timings (63 cycles, depth 74, `formal_sched_progress`). At other timings it is checked in simulation only. |
 | The postponement limit holds only while REF_TREFI / 2 is at least tRFCab and the forced refresh time F, and the block does not check the timing registers against it. | The interface specification (Refresh) gives F = NUM_BANKS + 1 + max(tRFCpb, tRREFD, tRC, tRP + max(tRAS, tRCD, WL + 2 + tWR, tRTP)), 81 cycles at the reset values against a hot period of 780. The formal run with every timing free that broke the limit (REF_TREFI 32, tWR 3, tRP 4) has F = 18 with its 4 banks. sched_forced_refresh_time keeps the limit with F equal to the hot period and breaks it one cycle past, for every term but tRFCpb. Since a REFpb that takes a bank off the limit cancels the forced refresh, the tRFCpb profile reaches 45 of its 48 cycles and no REFab at the bound, so that term of F is no longer shown to be reached. Settings that only just meet the rule leave few cycles for column commands. |
 | The HBM command model's tick is pinned on one side only. | A model tick one cycle late fails refresh_pace, but one cycle early passes every test, because an earlier tick only loosens the refresh rules except at a postponement deadline that the block never comes near. The postponement and pull-in bounds alone would not catch even a tick two cycles late, because a forced REFab comes at least tRP after its PREA and pull-in keeps one refresh of margin. |
-| In the top-level benches each migration property instance watches one line. | One instance watches the first line the engine copies, from its copy read on, and takes few host writes in most tests. The other watches device line 0 from reset, and only top_mig_first_line_hammer aims traffic at it. A fault that misplaces writes to other lines is caught by the read checks and the map checker alone. |
+| In the top-level benches each migration property instance watches one line. | One instance watches the first line the engine copies, from its copy read on, and takes few host writes in most tests. The other watches device line 0 from reset, and only top_mig_first_line_hammer aims traffic at it. A fault that misplaces writes to other lines is caught by the read checks and the map checker alone. Against the finished-bucket fault below, the first instance fired in 3 of the 9 top-level migration tests that fail in the large build and in 4 of the 6 in the small build, and the line 0 instance only in top_mig_first_line_hammer. |
 | Mutant row 9 is waived. | It changes only the reset value of the read tracker's `id_q`, which is read only behind its entry's valid bit, so no simulation can see it. Its eqy proof did not finish one partition in 11 minutes, and the Yosys equivalence passes did not finish their first structural step on the read path in 10 minutes, so it is not claimed as equivalent. It is one of the two waivers the requirements allow. |
 | The four scheduler rows of the mutant table were drawn on the changed RTL with the shares of the RTL before the change. | The scheduler, timing, refresh and derived-timing files were under change when the shares were computed, so their rows (27 to 30) were drawn afterwards, one each as the shares gave. The shares were not computed again. |
 | Equivalent mutants are proved with the equivalence passes of Yosys and a SymbiYosys miter, not with eqy or mcy, which the requirements name. | eqy cut the register block into 8,549 partitions and needed about 36 minutes per proof on one core, so rows 33 and 34 could not be proved in CI with it. The passes that eqy itself builds on prove them in 64 to 95 s per build. Row 32 holds only in the block, so its miter assumes that every table entry's stack is below NUM_STACKS, which bound checker assertions check in simulation only (with PWDATA held from the setup to the access phase, as APB requires and `a_pwdata_after_setup` checks). The miter's lemmas name the map's stage registers, so a rename in the RTL breaks it until it is updated. |
@@ -152,7 +152,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | While any entry is aged, a younger aged hit of a bank holds the PRE of an older aged miss of that bank. | The precharge rule for aged requests is the scheduler's stricter form, which the interface specification adopted after sched_age_order failed on the looser rule (a PRE for an aged request never closes a row that an older aged request targets). Only the oldest queued request is never held back by a younger one, so another older aged miss can wait for the younger hits of its bank, and a younger aged request of another bank can take the row bus first. sched_age_order passes seeds 1 to 40 on the large build. On the small build seed 17 (outside the list) fails the bench's own minimum of 50 compared request pairs with 44 pairs and no violation. The checks of the oldest request's bank and direction holds apply rarely (2 and 0 column commands in the listed large run, none in the small one), and no stimulus aims at them. |
 | The oldest request's progress rests on at most one column command every other cycle. | While the oldest entry is an aged miss, its bank takes no column command, and its row command wins the cycle after each column command, which the shared readiness leaves free. The PRE of that entry can still be held by new hits to its open row from the last two cycles, which only the queue depth bounds. While the oldest entry is an aged hit, the other direction takes no column command, which also idles that direction while the hit waits for tRCD or its grant. |
 | A refresh request can wait up to 15 cycles after a refresh run ends, and an idle bank at the refresh pointer that waits for its own timing holds every REFpb of its PC. | The scan takes one bank per cycle and requests only in a run that starts at the pointer, so the order does not depend on where the scan happened to be. The wait is up to 63 cycles, or tRFCpb for a bank that was just refreshed. Only refreshes are delayed, and the refresh bounds hold. |
-| A fault that sends host writes to a finished bucket to the old slot until the swap passes the formal migration tasks. | The formal harness moves one bucket, and with one moving bucket the map takes the new slot anyway. Only the migration benches move several buckets, and this fault was not run against them. |
+| A fault that sends host writes to a finished bucket to the old slot until the swap passes the formal migration tasks. | The formal harness moves one bucket, and with one moving bucket the map takes the new slot anyway. Only simulation catches this fault. Planted in a copy of the map for the buckets that move, it fails map_swap of the map testbench in both builds on the location of its requests, and 9 of the 17 top-level migration tests in the large build, 6 of the 13 in the small build and migration_live in the large build, each on reads that miss the model and on the map checker. It is not a row of the mutant table, so `make mutants` does not run it. |
 | The primitives (`hbc_fifo`, `hbc_rr_arb`, `hbc_age_matrix`, `hbc_gated_reg`, the RAM wrapper and the synchronizers) carry no bound checker of their own. | Their users' checkers and the top-level models cover them only through the units that instantiate them, so a FIFO overflow or a two-hot grant is seen only where it changes a unit's outputs. |
 | CI takes 76.4 minutes on two cores, over the half hour it aims at. | make test is 36.1 minutes of it, with the large-build top-level benches the longest (16.8 minutes), then mutants (18.7 minutes, in which the three proofs of the restored rows take 161, 193 and 176 s of job time) and formal (17.2 minutes, 8.8 of them the progress task). The run had its two cores to itself, but a layout and `make gate` ran on the other six, so memory bandwidth was shared; the previous run, beside one layout, took 56.5 minutes. |
 | The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads. | Larger models did not finish in five minutes. `model/README.md` lists what each leaves out. |
