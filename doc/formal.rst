@@ -718,9 +718,12 @@ Not covered
   top_mig_first_line_hammer keeps that line busy across three migrations that move bucket 0. Only
   one line is watched in each instance, so a fault that misplaces writes to other lines is caught
   by the read checks and the map checker alone. A planted fault that sends host writes to a
-  finished bucket to its old slot until the swap was caught in migration_live and
-  top_mig_eight_buckets that way, but not by this checker, because the watched line took no write
-  in that window. top_mig_first_line_hammer catches it with this checker as well.
+  finished moving bucket to its old slot until the swap fails migration_live and 9 top-level
+  migration tests in the large build and 6 in the small build that way. The first instance fired
+  as well in migration_live, top_mig_eight_buckets and top_mig_write_twice of the large build and
+  in top_mig_small_status_walk, top_mig_small_sw and top_mig_small_write_twice, where the first
+  copied line took a write after its bucket was done. Both instances fired in
+  top_mig_first_line_hammer of both builds.
 * The scheduler is proved with 4 banks in 2 bank groups, a 4-entry queue and one set of timing
   values. Where a value is 1 or 2, a wrong derived spacing goes unseen, because the counters keep
   two cycles between commands to one bank in any case (a planted tRP - 1 passed at tRP = 2).
