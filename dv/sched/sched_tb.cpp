@@ -211,6 +211,10 @@ class Env {
     do_reset(6);
   }
 
+  // Timing and configuration registers written with no reset. The HBM model checks the new values
+  // from this cycle on, so a test lowers a spacing here and raises one only with nothing in flight.
+  void reprogram() { apply_config(); }
+
   // Asynchronous reset in the middle of a test: every queued request is lost, and the HBM keeps its
   // banks and timing as they were.
   void reset_now(int cycles) {
@@ -1783,6 +1787,75 @@ void test_open_row_lone(Env& env, Result& res) {
   res.info = std::to_string(reopened) + " of 4 lone requests reopened their row; " + order_text(env.order);
 }
 
+void test_rcd_lowered(Env& env, Result& res) {
+  // TIM_RCD lowered while the PHY is down and a bank is within tRCD of its ACT. Each round writes
+  // it one cycle later after the ACT, past the cycle the old value ends. Refresh is off, so no PREA
+  // closes a bank that never leaves tRCD, and its read must still issue.
+  bool phy = true;
+  env.phy_fn = [&](uint64_t) { return phy; };
+  env.sched.ref_enable = false;
+  const int high = 40;
+  const int low = HbmTiming::defaults().rcd;
+  env.timing.rcd = high;
+  env.start();
+  if (!env.wait_recovered()) return;
+
+  int bank = 0;
+  uint64_t seq = 0;
+  int64_t act_cycle = -1;
+  int64_t rd_cycle = -1;
+  env.hook = [&](Env& e) {
+    if (e.out_row.valid && e.out_row.op == HBM_ROW_ACT && e.out_row.bank == bank && act_cycle < 0) {
+      act_cycle = int64_t(e.cycle);
+      phy = false;
+    }
+    if (e.issued && e.issued->seq == seq) rd_cycle = int64_t(e.cycle);
+  };
+
+  int shortest = INT32_MAX;
+  int longest = 0;
+  int rounds = 0;
+  for (int delay = 0; delay <= high && !env.failed; delay++) {
+    bank = (5 * delay) % 16;
+    seq = env.next_seq();
+    act_cycle = rd_cycle = -1;
+    env.push(false, bank, 700 + delay, delay % 16);
+    if (!env.run_until([&] { return act_cycle >= 0; }, 500, "the ACT of round " + std::to_string(delay))) return;
+
+    // WRITE WHILE THE PHY IS DOWN
+    env.run(uint64_t(delay));
+    env.timing.rcd = low;
+    env.reprogram();
+    env.run(3);
+    phy = true;
+    if (!env.run_until([&] { return rd_cycle >= 0; }, 2000,
+                       "the read of round " + std::to_string(delay) + " after TIM_RCD was lowered"))
+      return;
+    const int spacing = int(rd_cycle - act_cycle);
+    if (spacing < low) {
+      env.fail("round " + std::to_string(delay) + ": RD " + std::to_string(spacing) + " cycles after its ACT, below " +
+               std::to_string(low));
+      return;
+    }
+    shortest = std::min(shortest, spacing);
+    longest = std::max(longest, spacing);
+    rounds++;
+
+    // RAISE AGAIN WITH NOTHING IN FLIGHT
+    if (!env.drain()) return;
+    phy = false;
+    env.run(2);
+    env.timing.rcd = high;
+    env.reprogram();
+    env.run(3);
+    phy = true;
+  }
+  env.hook = nullptr;
+  if (!env.drain()) return;
+  res.info = std::to_string(rounds) + " rounds, ACT to RD " + std::to_string(shortest) + " to " +
+             std::to_string(longest) + " cycles";
+}
+
 // A root and members of one row of a bank. The root issues, a later close of the bank comes from
 // the age cap or a forced refresh, and then the members must take one ACT of their row. From the
 // root's column command to the last member's, the bank must see exactly the expected row commands.
@@ -2482,6 +2555,7 @@ int main(int argc, char** argv) {
       {"sched_row_group_refresh", test_row_group_refresh},
       {"sched_row_group_aged", test_row_group_aged},
       {"sched_aged_older_row", test_aged_older_row},
+      {"sched_rcd_lowered", test_rcd_lowered},
   };
 
   std::string only;
