@@ -640,6 +640,12 @@ buffering, as before (857 BUFx2 cells against 659).
      - 1,644
      - 730
      - +855.5
+   * - tRCD ended at or past its age by the newest ACT of each bank
+     - 10,074
+     - -197
+     - 1,648
+     - 720
+     - +774.5
 
 The second lever also moves the enqueue a cycle later, so a request enters its queue one cycle
 after its enqueue handshake. The enqueue register counts as queued for the refresh slice and is
@@ -652,6 +658,13 @@ group from the binary bank of each entry, in place of the 8 stored one-hot bits,
 flops but mapped 497 cells larger than the row before it, because every per-entry select then
 starts from a decoder, so the copies stay. The last row is the same scheduler with the
 refresh slice's round-robin pointer, whose change is the refresh slice's own.
+
+The tRCD row adds a mark flop and a bank compare to each history entry. The timing unit alone maps
+64 cells larger than before (2,125 against 2,061), so the 197 fewer cells of the whole scheduler
+come from the mapping and not from the change, and so does the lower slack, whose worst path
+starts at ccd_l and ends at an entry's hit bit without passing the new logic. Two other forms of the
+same rule, a loop in which the newer entries override the older and a compare of every pair of
+history banks, mapped to 10,474 and 10,848 cells, so the marks were kept.
 
 The built scheduler is 9,777 cells, 3,777 over the requirement and 840 over the 8,937 of the
 structure before the new parts. Mapped alone with the same flow (``syn/synth_pc.sh <dir> <unit>``),
@@ -799,19 +812,27 @@ Per-bank state
    * - bank_rcd_q
      - 1
      - 0
-     - ACT sets it when tRCD is above 3, and it clears when that ACT's history age equals tRCD - 2
+     - ACT sets it when tRCD is above 3, and it clears once the bank's newest ACT in the history is tRCD - 2 old or older
 
 The open bits reset to ones, so the recovery PREA closes every bank. REFpb does not load the bank
-counter, because tRFCpb is held by a refresh timer. act_pre includes tRCD, so a bank is never
-reopened before its earlier ACT has cleared the tRCD bit. ``a_rcd_clears`` checks that a set bit
-always has its clearing ACT in the history.
+counter, because tRFCpb is held by a refresh timer.
+
+The tRCD bit clears at an age at or past tRCD - 2 rather than equal to it, because TIM_RCD may be
+lowered while a bank is within tRCD, and the bank then leaves tRCD in the next cycle. Each entry of
+the activate history is marked while no later ACT of its bank is in the history, and only a marked
+entry clears its bank's bit. An older ACT therefore never clears the bit of a later one, which
+act_pre alone does not ensure once TIM_RCD has been raised. act_window includes tRCD, so an ACT stays
+in the history until its bit is clear. ``a_rcd_clears`` checks that a set bit always has its
+clearing ACT in the history, below the clearing age of this cycle or the one before, and
+``a_rcd_newest_marked`` and ``a_rcd_newest`` check the marks.
 
 Shared timing
 ~~~~~~~~~~~~~
 
-The activate history (four ages of 6 bits and banks of 4), the column, write and read ages and their
-checks work as before, with the derived spacings. Two shared refresh timers hold tRFCpb and tRFCab,
-each a 10-bit down-counter and a 4-bit bank, plus one bit that marks timer 0 as holding a REFab.
+The activate history (four ages of 6 bits, banks of 4 and the marks), the column, write and read
+ages and their checks work as before, with the derived spacings. Two shared refresh timers hold
+tRFCpb and tRFCab, each a 10-bit down-counter and a 4-bit bank, plus one bit that marks timer 0 as
+holding a REFab.
 
 * REFpb loads a free timer with refpb_hold and the bank. The bank is not row-ready while the
   timer is above refpb_open, so it is held for tRFCpb only, even when tRREFD is longer.

@@ -185,3 +185,8 @@ against the RTL of that time. The last column names what covers it now.
      - medium
      - While any entry is aged, the PRE of a miss to an open bank no longer waits for its group's ACT readiness. Outside aged mode row eligibility is unchanged. Freeing every PRE from the group spacings also lowered refresh-off latency and moved small.refresh_spread_p99 past its 15% bound, so only the aged case was taken.
      - sched_age_order (seeds 1 to 40 on the large build, the checker now with the oldest request's bank and direction holds that the interface specification states)
+   * - 31
+     - A read opens a bank with a large TIM_RCD, the PHY goes down and TIM_RCD is written lower before the ACT's age in the ACT history reaches the old clearing age. tRCD ended only when that age equalled the clearing age, and the new one was already past, so the bank's column commands waited for the next PREA, that is the next forced refresh, and for ever with refresh off.
+     - medium
+     - tRCD ends once the newest ACT of the bank in the history is at or past the clearing age. An older ACT of the same bank is passed over, so it never ends the tRCD of a later one, and with the registers unchanged every spacing is as before.
+     - sched_rcd_lowered (both builds, TIM_RCD lowered from 40 to 6 from 0 to 40 cycles after the ACT, refresh off), assertion a_rcd_clears

@@ -115,18 +115,22 @@ module hbc_pc_sched_timing
   // The last four ACTs carry tFAW, tRRD_S, tRRD_L and tRCD for every bank.
   logic [ACT_DEPTH-1:0][SPACE_W-1:0] act_age_q;  // [0] is the latest ACT
   logic [ACT_DEPTH-1:0][ BANK_W-1:0] act_bank_q;
+  logic [ACT_DEPTH-1:0]              act_newest_q;  // no later ACT of its bank
   logic [ACT_DEPTH-1:0]              act_rrd_met;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      act_age_q  <= '1;
-      act_bank_q <= '0;
+      act_age_q    <= '1;
+      act_bank_q   <= '0;
+      act_newest_q <= '0;
     end else if (row_act) begin
-      act_age_q[0]  <= SPACE_W'(2);
-      act_bank_q[0] <= row_bank;
+      act_age_q[0]    <= SPACE_W'(2);
+      act_bank_q[0]   <= row_bank;
+      act_newest_q[0] <= 1'b1;
       for (int k = 1; k < ACT_DEPTH; k++) begin
-        act_age_q[k]  <= age_up(act_age_q[k-1]);
-        act_bank_q[k] <= act_bank_q[k-1];
+        act_age_q[k]    <= age_up(act_age_q[k-1]);
+        act_bank_q[k]   <= act_bank_q[k-1];
+        act_newest_q[k] <= act_newest_q[k-1] && (act_bank_q[k-1] != row_bank);
       end
     end else begin
       for (int k = 0; k < ACT_DEPTH; k++) begin
@@ -135,14 +139,16 @@ module hbc_pc_sched_timing
     end
   end
 
-  // tRCD ends for a bank when its ACT reaches tRCD - 2 in the history. The stage-1 candidates are a
-  // cycle old, so the column command then goes out exactly tRCD after the ACT. ACTs are a cycle
-  // apart at least, so two history ages never match together, and act_pre holds the bank closed
-  // past that age, so a later ACT to the same bank is never cleared by an earlier one.
+  // tRCD ends for a bank once its newest ACT in the history is tRCD - 2 old. The stage-1 candidates
+  // are a cycle old, so the column command then goes out exactly tRCD after the ACT. The age test is
+  // at least rather than equal, because TIM_RCD can be lowered while a bank is within tRCD, and the
+  // bank must then leave tRCD in the next cycle. Only the newest ACT of a bank counts, so an
+  // older ACT never ends the tRCD of a later one. act_pre alone does not rule that out once TIM_RCD
+  // has been raised, because the bank counter keeps the act_pre of the old value.
   always_comb begin
     rcd_clear = '0;
     for (int k = 0; k < ACT_DEPTH; k++) begin
-      if (act_age_q[k] == sched_timing.rcd_clear) begin
+      if (act_newest_q[k] && (act_age_q[k] >= sched_timing.rcd_clear)) begin
         rcd_clear[act_bank_q[k]] = 1'b1;
       end
       act_rrd_met[k] = (act_age_q[k] >= sched_timing.rrd_l);

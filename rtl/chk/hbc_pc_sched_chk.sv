@@ -35,6 +35,7 @@ module hbc_pc_sched_chk
     input logic             [NUM_BANKS-1:0]              bank_rcd_q,
     input logic             [          3:0][SPACE_W-1:0] act_age_q,
     input logic             [          3:0][ BANK_W-1:0] act_bank_q,
+    input logic             [          3:0]              act_newest_q,
     input logic             [  SPACE_W-1:0]              rcd_clear,
     input logic                                          s1_any_aged_q,
     input logic             [    DEPTH-1:0]              oldest_entry,
@@ -192,15 +193,34 @@ module hbc_pc_sched_chk
     !recover_q || (!col_cmd.valid && (!row_cmd.valid || (row_cmd.op == ROW_PREA))));
 
   // tRCD PENDING BITS
-  // A pending bit always has the ACT that clears it in the history, below the clearing age.
+  // A pending bit always has the ACT that clears it in the history, marked as the newest of its
+  // bank and below the clearing age. A lowered TIM_RCD ends the bits already past the new age one
+  // cycle later, so for that cycle the clearing age of the cycle before is taken as well.
+  logic [SPACE_W-1:0] rcd_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcd_clear_q <= '0;
+    end else begin
+      rcd_clear_q <= rcd_clear;
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rcd
     logic cleared_later;
+    logic newest_marked;
 
     always_comb begin
       cleared_later = 1'b0;
       for (int k = 0; k < 4; k++) begin
-        cleared_later = cleared_later
-                     || ((act_bank_q[k] == BANK_W'(b)) && (act_age_q[k] <= rcd_clear));
+        cleared_later = cleared_later || ((act_bank_q[k] == BANK_W'(b))
+                     && ((act_age_q[k] <= rcd_clear) || (act_age_q[k] <= rcd_clear_q)));
+      end
+      newest_marked = 1'b0;
+      for (int k = 3; k >= 0; k--) begin
+        if (act_bank_q[k] == BANK_W'(b)) begin
+          newest_marked = act_newest_q[k];
+        end
       end
     end
 
@@ -208,6 +228,24 @@ module hbc_pc_sched_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       !bank_rcd_q[b] || cleared_later
       || (row_cmd.valid && (row_cmd.op == ROW_ACT) && (row_cmd.bank == BANK_W'(b))));
+
+    a_rcd_newest_marked :
+    assert property (@(posedge clk) disable iff (!rst_n) !bank_rcd_q[b] || newest_marked);
+  end
+
+  // Only the newest ACT of a bank ends its tRCD, so no later entry of that bank may come before it.
+  for (genvar k = 1; k < 4; k++) begin : g_newest
+    logic later_same;
+
+    always_comb begin
+      later_same = 1'b0;
+      for (int j = 0; j < k; j++) begin
+        later_same = later_same || (act_bank_q[j] == act_bank_q[k]);
+      end
+    end
+
+    a_rcd_newest :
+    assert property (@(posedge clk) disable iff (!rst_n) !act_newest_q[k] || !later_same);
   end
 
   // OPEN-ROW STORE
@@ -397,10 +435,11 @@ endmodule
 
 bind hbc_pc_sched hbc_pc_sched_chk chk (
     .*,
-    .age_older (u_age.older),
+    .age_older(u_age.older),
     .bank_rcd_q(u_timing.bank_rcd_q),
-    .act_age_q (u_timing.act_age_q),
+    .act_age_q(u_timing.act_age_q),
     .act_bank_q(u_timing.act_bank_q),
-    .rcd_clear (sched_timing.rcd_clear),
-    .recover_q (u_refresh.recover_q)
+    .act_newest_q(u_timing.act_newest_q),
+    .rcd_clear(sched_timing.rcd_clear),
+    .recover_q(u_refresh.recover_q)
 );
