@@ -190,3 +190,8 @@ against the RTL of that time. The last column names what covers it now.
      - medium
      - tRCD ends once the newest ACT of the bank in the history is at or past the clearing age. An older ACT of the same bank is passed over, so it never ends the tRCD of a later one, and with the registers unchanged every spacing is as before.
      - sched_rcd_lowered (both builds, TIM_RCD lowered from 40 to 6 from 0 to 40 cycles after the ACT, refresh off), assertion a_rcd_clears
+   * - 32
+     - A read opens a bank with TIM_RCD at 6, the PHY goes down and TIM_RCD is raised to 60 within the old tRCD. A forced refresh then closes the bank, which the act_pre of the old value allows, and the read opens it again. The history age of the first ACT reached the new clearing age while the second ACT was within tRCD and ended it, so the RD went 48 cycles after its ACT against the new 60.
+     - medium
+     - The fix of row 31. Each history entry is marked while no later ACT of its bank is in the history, and only a marked entry ends its bank's tRCD.
+     - sched_rcd_raised (both builds, four rounds with a forced refresh in tRCD), assertions a_rcd_newest and a_rcd_newest_marked

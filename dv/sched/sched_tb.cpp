@@ -1856,6 +1856,91 @@ void test_rcd_lowered(Env& env, Result& res) {
              std::to_string(longest) + " cycles";
 }
 
+void test_rcd_raised(Env& env, Result& res) {
+  // TIM_RCD raised while the PHY is down and a bank is within the old tRCD of its ACT. A tick then
+  // forces a refresh, whose PREA closes the bank before the new tRCD ends, and the read reopens it.
+  // The new ACT must wait the new tRCD in full, whatever the earlier ACT of the bank still holds.
+  bool phy = true;
+  bool tick = false;
+  env.phy_fn = [&](uint64_t) { return phy; };
+  env.direct_tick_fn = [&](uint64_t) {
+    const bool now = tick;
+    tick = false;
+    return now;
+  };
+  HbmTiming& t = env.timing;
+  const int low = 6;
+  const int high = 60;
+  t.rcd = low;
+  t.rp = 2;
+  t.ras = 6;
+  t.rc = 8;
+  t.rfcpb = 4;
+  t.rfcab = 4;
+  env.trefi = 60000;
+  env.sched.postpone_limit = 1;
+  env.sched.pullin_limit = 1;
+  env.start();
+  if (!env.wait_recovered()) return;
+
+  int bank = 0;
+  uint64_t seq = 0;
+  std::vector<int64_t> acts;
+  int64_t rd_cycle = -1;
+  env.hook = [&](Env& e) {
+    if (e.out_row.valid && e.out_row.op == HBM_ROW_ACT && e.out_row.bank == bank) {
+      if (acts.empty()) phy = false;
+      acts.push_back(int64_t(e.cycle));
+    }
+    if (e.issued && e.issued->seq == seq) rd_cycle = int64_t(e.cycle);
+  };
+
+  int shortest = INT32_MAX;
+  int rounds = 0;
+  for (int round = 0; round < 4 && !env.failed; round++) {
+    bank = (7 * round + 3) % 16;
+    seq = env.next_seq();
+    acts.clear();
+    rd_cycle = -1;
+    env.push(false, bank, 900 + round, round);
+    if (!env.run_until([&] { return !acts.empty(); }, 500, "the first ACT of round " + std::to_string(round))) return;
+
+    // RAISE AND FORCE A REFRESH
+    env.timing.rcd = high;
+    env.reprogram();
+    env.run(2);
+    phy = true;
+    tick = true;
+    if (!env.run_until([&] { return rd_cycle >= 0; }, 2000, "the read of round " + std::to_string(round))) return;
+    if (acts.size() != 2) {
+      env.fail("round " + std::to_string(round) + ": " + std::to_string(acts.size()) +
+               " ACTs to the bank before its read, expected the first and one after the forced refresh");
+      return;
+    }
+    const int spacing = int(rd_cycle - acts.back());
+    if (spacing < high) {
+      env.fail("round " + std::to_string(round) + ": RD " + std::to_string(spacing) +
+               " cycles after the ACT that followed the raise, below " + std::to_string(high));
+      return;
+    }
+    shortest = std::min(shortest, spacing);
+    rounds++;
+
+    // LOWER AGAIN WITH NOTHING IN FLIGHT
+    if (!env.drain()) return;
+    phy = false;
+    env.run(2);
+    env.timing.rcd = low;
+    env.reprogram();
+    env.run(3);
+    phy = true;
+  }
+  env.hook = nullptr;
+  if (!env.drain()) return;
+  res.info = std::to_string(rounds) + " rounds, " + std::to_string(env.cmd_refab) + " REFab, shortest ACT to RD " +
+             std::to_string(shortest) + " cycles";
+}
+
 // A root and members of one row of a bank. The root issues, a later close of the bank comes from
 // the age cap or a forced refresh, and then the members must take one ACT of their row. From the
 // root's column command to the last member's, the bank must see exactly the expected row commands.
@@ -2556,6 +2641,7 @@ int main(int argc, char** argv) {
       {"sched_row_group_aged", test_row_group_aged},
       {"sched_aged_older_row", test_aged_older_row},
       {"sched_rcd_lowered", test_rcd_lowered},
+      {"sched_rcd_raised", test_rcd_raised},
   };
 
   std::string only;
