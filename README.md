@@ -95,8 +95,8 @@ counted.
 | p99 read latency at 0.4 and 0.7 load, hot against off | no more than 15% above | 98 against 73 cycles (+34.2%) at 0.4 load and 104 against 90 (+15.6%) at 0.7 load, both missed, listed | `make test` (refresh_spread_p99) |
 | copy rate of one migration at the reset rate cap | 10% of one port or less | 0.0867 lines per cycle idle, 0.0444 under full host load; small build, four buckets within its one stack, 0.0847 idle and 0.0359 under load | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
 | host bandwidth lost while that migration runs | 10% of one port or less | R 0.004 beats per cycle summed over the four ports (0.1%), W none (-0.006, within run-to-run noise); small build R 0.039 (3.8%) and W 0.090 (9.9%) summed over its two ports | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
-| PC scheduler with refresh slice, cells | under 6,000 | 10,271 (missed, listed) | `make synth-pc` |
-| PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +855.5 ps | `make synth-pc` |
+| PC scheduler with refresh slice, cells | under 6,000 | 10,074 (missed, listed) | `make synth-pc` |
+| PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +774.5 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 547 of 549 line points (99.6%), 732 of 736 branch points (99.5%) | `make coverage` |
 | cover points hit, none counted in reset | every one | 58 of 58 in the test plan, from the data of the CI run below | `make coverage` |
 | formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 1,030 s on 2 cores in the CI run below | `make formal` |
@@ -128,7 +128,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 
 | issue | reason |
 |---|---|
-| The PC scheduler with its refresh slice is 10,271 cells against the 6,000 target. | This is the fourth structure (14,727, then 11,641, then 8,937, then 10,211, and 10,271 after the aged PRE was freed from the bank-group ACT spacings). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,061 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. `doc/architecture.rst` has the budget with each part measured. |
+| The PC scheduler with its refresh slice is 10,074 cells against the 6,000 target. | This is the fourth structure (14,727, then 11,641, then 8,937, then 10,211, 10,271 after the aged PRE was freed from the bank-group ACT spacings, and 10,074 after tRCD was ended by the newest ACT of each bank, a change that mapped 64 cells larger in the timing unit alone, so the drop is mapping variation). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,125 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. `doc/architecture.rst` has the budget with each part measured. |
 | p99 read latency with hot refresh at partial load in the large build is 27% above refresh off at half load, 34% at 0.4 load and 16% at 0.7 load, against the 15% target. | This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in `dv/known_failures.txt`. In the small build perf_half_p99 passes (109 against 99 cycles, +10.1%). |
 | The small build sustains R 0.622 and 0.660 and W 0.311 and 0.329 beats per cycle on its two ports at full load with hot refresh, against the 0.9 and 0.45 target. | small.perf_full fails on it and is listed in `dv/known_failures.txt`, and its p99 at full load is met (+7.8%). With 8 PCs per port instead of 16, each PC must carry 0.17 lines per cycle, twice the large build's load, with half its queue depth. Probes on a copy of the RTL (not shipped) found the DRAM side far from its limits (row bus 26% busy, ACTs at 0.12 per cycle against 0.5 for tFAW) and the PC queues half full on average, because the stack router serves each channel in order and a PC without queue credit stalls its channel for every PC behind it. A router that let a channel pass a stalled PC reached 0.83 of the target at 16 entries of lookahead, where each 8-entry scheduler saturated at about 0.155 lines per cycle (36 cycles from enqueue to column command, 82% of reads needing their own PRE). A trial with 16-entry queues in the small build gave R 0.83 to 0.85. Meeting the target needs a faster scheduler as well as a router that passes stalled PCs, and neither was built. |
 | After a block reset the refresh credits restart at zero, so the DRAM's refresh allowance is not kept across a block reset. | The DRAM is not reset, and the block cannot know what it owed before the reset. Refreshes owed then, and those of the reset and its 1,024 recovery cycles, are not paid back, so a bank can pass its postponement allowance and data kept in the DRAM across a block reset can lose its retention margin. |
