@@ -32,6 +32,7 @@ using walk::Table;
 const int kThermLatency = 4;    // cycles from a code at the pins to the hot flag
 const int kGroupGap = 4;        // cycles that join a report to the writes of the same visit
 const int kDecide = 100;        // wait margin for a visit's decision, which comes 65 cycles in
+const int kReportVisit = 66;    // cycles of a visit that reports a full target
 const int kVisitSlack = 172;    // that, 64 staging writes and the start
 const int kAbandonAfter = 200;  // cycles without a write before an unfinished visit counts as dropped
 const int kSwapTail = 2;        // engine cycles with busy set after the swap
@@ -131,7 +132,6 @@ class Bench {
   int visits_dropped = 0;
   int writes_seen = 0;
   std::vector<int64_t> report_cycles;
-  int report_tail = 0;  // cycles of a reporting visit, once the interval test has seen one
   std::map<int, int> moves_by_region;
 
   std::function<void()> on_cycle;
@@ -463,7 +463,14 @@ class Bench {
       return true;
     };
     const int64_t limit = limit_per_visit * (total + 1) * std::max(enabled_count(), 1);
-    run_until(rested, limit, std::to_string(regions.size()) + " regions to rest after " + std::to_string(total) + " visits");
+    const size_t failures_before = failures.size();
+    const std::string what = std::to_string(regions.size()) + " regions to rest after " + std::to_string(total) + " visits";
+    const bool done = run_until(rested, limit, what);
+
+    // A walk stopped by another failed check is short of rest for that reason alone
+    if (!done && (failures.size() == failures_before || failures.back().find("timed out after") == std::string::npos)) {
+      return total;
+    }
     for (int r : regions) {
       const Final& f = finals[r];
       if (state.table[r] != f.table) {
@@ -769,13 +776,11 @@ Table alternating() {
 
 // Counts reports from now over the given number of turns and checks their period. One region
 // reports and the others are quiet, so a turn is every region's interval, 65 cycles for each quiet
-// visit and the length of the reporting visit. That length is 66 or 67 cycles, because the
-// Rebalancer visits section does not say whether the count takes the cycle of the report, and it
-// must be the same in every setting. The period is returned.
+// visit and 66 for the reporting one, whose report cycle is counted. The period is returned.
 int64_t expect_reports(Bench& tb, int turns, int regions, const std::string& what) {
-  const int64_t base = int64_t(regions) * std::max(tb.interval, 1) + 65 * int64_t(regions - 1);
+  const int64_t expected = int64_t(regions) * std::max(tb.interval, 1) + 65 * int64_t(regions - 1) + kReportVisit;
   const size_t first = tb.report_cycles.size();
-  tb.run(int64_t(turns) * (base + 67) + kDecide);
+  tb.run(int64_t(turns) * expected + kDecide);
   const size_t seen = tb.report_cycles.size() - first;
   if (tb.ok() && int(seen) < turns) {
     tb.fail(what + ": " + std::to_string(seen) + " no-free-slot reports in " + std::to_string(turns) + " periods");
@@ -784,12 +789,8 @@ int64_t expect_reports(Bench& tb, int turns, int regions, const std::string& wha
   for (size_t i = first + 1; i < tb.report_cycles.size() && tb.ok(); i++) {
     const int64_t gap = tb.report_cycles[i] - tb.report_cycles[i - 1];
     if (period == 0) period = gap;
-    const int64_t tail = gap - base;
-    if (tb.report_tail == 0 && (tail == 66 || tail == 67)) tb.report_tail = int(tail);
-    if (gap != period || tail != tb.report_tail) {
-      tb.fail(what + ": reports " + std::to_string(gap) + " cycles apart after " + std::to_string(period) +
-              ", expected " + std::to_string(base) + " plus " +
-              (tb.report_tail ? std::to_string(tb.report_tail) : std::string("66 or 67")));
+    if (gap != expected) {
+      tb.fail(what + ": reports " + std::to_string(gap) + " cycles apart, expected " + std::to_string(expected));
     }
   }
   return period;

@@ -4,11 +4,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdint>
-#include <map>
-#include <set>
 #include <string>
-#include <tuple>
-#include <utility>
 #include <vector>
 
 #include "walk_model.h"
@@ -51,64 +47,48 @@ struct CycleInputs {
 
 // The visit timing of the Rebalancer visits section, cycle by cycle. Cycle c is the one that edge
 // c ends, so a visit that begins at edge n reads entries in cycles n + 1 to n + 64, decides in
-// n + 65, reports in n + 67 and writes from n + 68. Where the section leaves a choice open, every
-// choice is followed as a walker of its own, and a walker is dropped once the ports leave it.
+// n + 65, reports in n + 67 and writes from n + 68.
 class VisitModel {
  public:
-  // The section does not say when a dropped visit ends. The bench lets it end at any edge up to
-  // this many cycles after the first cycle of its cut.
-  static const int kDropEnd = 64;
+  static const int kStartWait = 4;  // cycles after the start, made or dropped, before the count
 
-  // Returns an empty string while some walker fits the ports. Nothing is checked before the first
-  // reset.
+  // Returns an empty string while the ports follow the model. Nothing is checked before the first
+  // reset, or after the first mismatch until the next reset.
   std::string step(int64_t cycle, const CycleInputs& in, const Ports& seen) {
     if (in.reset) {
-      restart();
+      walker_ = Walker();
+      decision_ = Decision();
+      running_ = true;
       return "";
     }
-    if (walkers_.empty()) return "";
+    if (!running_) return "";
 
-    std::vector<Branch> branches;
-    for (const Walker& w : walkers_) advance(w, cycle, in, branches);
-    std::vector<Walker> next;
-    std::vector<Ports> expected;
-    std::set<Walker::Key> known;
-    for (const Branch& b : branches) {
-      if (std::find(expected.begin(), expected.end(), b.ports) == expected.end()) expected.push_back(b.ports);
-      if (b.ports == seen && known.insert(b.walker.key()).second) next.push_back(b.walker);
-    }
-    if (next.empty()) {
+    std::vector<Ports> allowed;
+    const Walker next = advance(cycle, in, allowed);
+    if (std::find(allowed.begin(), allowed.end(), seen) == allowed.end()) {
       std::string text = "saw " + ports_text(seen) + ", the visit timing gives ";
-      for (size_t i = 0; i < expected.size(); i++) text += (i ? " or " : "") + ports_text(expected[i]);
-      if (expected.empty()) text += "no output at all";
-      text += " (" + walkers_.front().describe() + ")";
-      walkers_.clear();
-      decisions_.clear();
+      for (size_t i = 0; i < allowed.size(); i++) text += (i ? " or " : "") + ports_text(allowed[i]);
+      text += " (" + walker_.describe() + ")";
+      running_ = false;
       return text;
     }
-    walkers_.swap(next);
-    prune();
+    walker_ = next;
     return "";
   }
 
  private:
-  enum Phase { kIdle, kScan, kCount, kGap, kReport, kWrite, kStart, kDropped };
+  enum Phase { kIdle, kScan, kCount, kGap, kReport, kWrite, kStart, kWait };
 
   struct Walker {
-    // The section sets INT_STATUS bit 3 at edge n + 67 and ends the visit, but does not say
-    // whether the count takes the cycle of the report. Both readings are followed.
-    bool late_end = false;
-
     Phase phase = kIdle;
     int64_t count = 0;
     int last = -1;  // region visited last, none after reset
     int region = 0;
-    int64_t begin = 0;  // edge n, or the end bound of a dropped visit
+    int64_t begin = 0;  // edge n
     int next = 0;       // next staging entry to write
     int pauses = 0;     // pause cycles taken so far
-
-    using Key = std::tuple<bool, int, int64_t, int, int, int64_t, int, int>;
-    Key key() const { return std::make_tuple(late_end, int(phase), count, last, region, begin, next, pauses); }
+    int wait = 0;       // cycles left after the start
+    std::string counted_from;  // drop that the count runs on from, named in a mismatch
 
     void go_idle() {
       phase = kIdle;
@@ -116,51 +96,47 @@ class VisitModel {
       begin = 0;
       next = 0;
       pauses = 0;
+      wait = 0;
+    }
+
+    void go_wait() {
+      go_idle();
+      phase = kWait;
+      wait = kStartWait;
     }
 
     std::string describe() const {
-      if (phase == kIdle) return "idle, count " + std::to_string(count) + ", last region " + std::to_string(last);
-      if (phase == kDropped) return "dropped visit of region " + std::to_string(region);
-      return "visit of region " + std::to_string(region) + " begun at cycle " + std::to_string(begin) +
-             (phase == kWrite ? ", next entry " + std::to_string(next) : "");
+      std::string text;
+      if (phase == kIdle) {
+        text = "idle, count " + std::to_string(count) + ", last region " + std::to_string(last);
+      } else if (phase == kWait) {
+        text = "after a start, " + std::to_string(wait) + " cycles to wait";
+      } else {
+        text = "visit of region " + std::to_string(region) + " begun at cycle " + std::to_string(begin);
+        if (phase == kWrite) {
+          text += ", next entry " + std::to_string(next) + " after " + std::to_string(pauses) + " pauses";
+        }
+      }
+      if (!counted_from.empty()) text += ", counted from the end of " + counted_from;
+      return text;
     }
   };
 
-  // What every walker that began a visit of one region at one edge sees.
+  // What the visit saw at edge n and chose at edge n + 65.
   struct Decision {
     bool hot[kMaxStacks] = {false, false};
-    bool decided = false;
     bool moves = false;
     bool report = false;
     Table staging;
-    std::array<int, kEntries> fewest{};  // pauses before each write, at least and at most
-    std::array<int, kEntries> most{};
+    std::array<int, kEntries> pauses{};  // pause cycles before each write, counted from the first
   };
-
-  struct Branch {
-    Ports ports;
-    Walker walker;
-  };
-
-  void restart() {
-    walkers_.assign(2, Walker());
-    walkers_[1].late_end = true;
-    decisions_.clear();
-  }
-
-  void prune() {
-    int64_t oldest = INT64_MAX;
-    for (const Walker& w : walkers_) {
-      if (w.phase != kIdle && w.phase != kDropped) oldest = std::min(oldest, w.begin);
-    }
-    while (!decisions_.empty() && decisions_.begin()->first.first < oldest) decisions_.erase(decisions_.begin());
-  }
 
   // One counted cycle or not, for a walker that is idle in this cycle.
   void count_cycle(Walker& w, int64_t cycle, const CycleInputs& in) {
     const State& s = *in.state;
     if (!s.auto_on) {
       w.count = 0;
+      w.counted_from.clear();
       return;
     }
     if (in.busy) return;
@@ -179,15 +155,15 @@ class VisitModel {
     w.region = region;
     w.last = region;
     w.begin = cycle;
-    Decision& d = decisions_[{cycle, region}];
-    for (int k = 0; k < kMaxStacks; k++) d.hot[k] = s.hot[k];
+    decision_ = Decision();
+    for (int k = 0; k < kMaxStacks; k++) decision_.hot[k] = s.hot[k];
   }
 
-  // The decision of edge n + 65, with the slot walk's pause bounds. A moved entry is written once
-  // the walk has passed every slot in use below its own slot, and an unmoved one between the
-  // moved entries around it.
-  static void choose(Decision& d, int region, const State& s) {
-    d.decided = true;
+  // The decision of edge n + 65 and the pauses of the slot walk. The walk passes every slot in use
+  // below the free slot that a moved entry takes just before that entry is written, so an unmoved
+  // entry carries the pauses of the moved entry before it.
+  void choose(int region, const State& s) {
+    Decision& d = decision_;
     State view = s;
     for (int k = 0; k < kMaxStacks; k++) view.hot[k] = d.hot[k];
     const Outcome o = decide(view, region);
@@ -207,26 +183,21 @@ class VisitModel {
     int before = 0;
     for (int i = 0; i < kEntries; i++) {
       if (d.staging[size_t(i)] != table[size_t(i)]) before = used_below[size_t(d.staging[size_t(i)].slot)];
-      d.fewest[size_t(i)] = before;
-    }
-    int after = before;
-    for (int i = kEntries - 1; i >= 0; i--) {
-      if (d.staging[size_t(i)] != table[size_t(i)]) after = used_below[size_t(d.staging[size_t(i)].slot)];
-      d.most[size_t(i)] = after;
+      d.pauses[size_t(i)] = before;
     }
   }
 
-  // Outputs and next state of an undropped visit in this cycle.
-  void visit_cycle(const Walker& w, int64_t cycle, const CycleInputs& in, std::vector<Branch>& out) {
-    Branch b{Ports(), w};
-    Walker& n = b.walker;
-    Decision& d = decisions_[{w.begin, w.region}];
-    switch (w.phase) {
+  // Outputs and next state of a visit in this cycle, as if it were not dropped.
+  Walker visit_cycle(int64_t cycle, const CycleInputs& in, Ports& out) {
+    Walker n = walker_;
+    const Decision& d = decision_;
+    switch (walker_.phase) {
       case kScan:
-        if (cycle - w.begin == 65) {
-          if (!d.decided) choose(d, w.region, *in.state);
+        if (cycle - walker_.begin == 65) {
+          choose(walker_.region, *in.state);
           if (!d.moves && !d.report) {
             n.go_idle();
+            n.counted_from.clear();
           } else {
             n.phase = kCount;
           }
@@ -238,83 +209,90 @@ class VisitModel {
       case kGap:
         n.phase = kWrite;
         break;
-      case kReport:
-        b.ports.report = true;
-        n.go_idle();
-        if (!w.late_end) count_cycle(n, cycle, in);
-        break;
       case kWrite: {
-        const size_t i = size_t(w.next);
-        if (w.pauses < d.most[i]) {
-          Branch pause = b;
-          pause.walker.pauses++;
-          out.push_back(pause);
+        const size_t i = size_t(walker_.next);
+        if (walker_.pauses < d.pauses[i]) {
+          n.pauses++;
+          break;
         }
-        if (w.pauses < d.fewest[i]) return;
-        b.ports.write = true;
-        b.ports.region = w.region;
-        b.ports.index = w.next;
-        b.ports.entry = d.staging[i];
+        out.write = true;
+        out.region = walker_.region;
+        out.index = walker_.next;
+        out.entry = d.staging[i];
         n.next++;
         if (n.next == kEntries) n.phase = kStart;
         break;
       }
       case kStart:
-        b.ports.start = true;
-        n.go_idle();
+        out.start = true;
+        n.go_wait();
+        n.counted_from.clear();
         break;
+      case kReport:
       case kIdle:
-      case kDropped:
+      case kWait:
         break;
     }
-    out.push_back(b);
+    return n;
   }
 
-  void advance(const Walker& w, int64_t cycle, const CycleInputs& in, std::vector<Branch>& out) {
-    Walker ended = w;
-    ended.go_idle();
-    if (w.phase == kIdle) {
-      count_cycle(ended, cycle, in);
-      out.push_back({Ports(), ended});
-      return;
-    }
-    if (w.phase == kDropped) {
-      out.push_back({Ports(), ended});
-      if (cycle < w.begin) out.push_back({Ports(), w});
-      return;
+  Walker advance(int64_t cycle, const CycleInputs& in, std::vector<Ports>& allowed) {
+    Walker n = walker_;
+    Ports own;
+    switch (walker_.phase) {
+      case kIdle:
+        count_cycle(n, cycle, in);
+        allowed.push_back(own);
+        return n;
+
+      // The visit has ended at edge n + 66, so the report cycle is counted and no cut applies.
+      case kReport:
+        own.report = true;
+        n.go_idle();
+        n.counted_from.clear();
+        count_cycle(n, cycle, in);
+        allowed.push_back(own);
+        return n;
+
+      case kWait:
+        if (--n.wait == 0) n.go_idle();
+        allowed.push_back(own);
+        return n;
+
+      default:
+        break;
     }
 
-    std::vector<Branch> own;
-    visit_cycle(w, cycle, in, own);
+    n = visit_cycle(cycle, in, own);
     const State& s = *in.state;
-    const bool cut = !s.auto_on || in.busy || !s.region[w.region].enable;
+    const bool cut = !s.auto_on || in.busy || !s.region[walker_.region].enable;
     if (!cut) {
-      out.insert(out.end(), own.begin(), own.end());
-      return;
+      allowed.push_back(own);
+      return n;
     }
 
-    // A cut visit never starts, and the cycle of the cut may show the visit's output or none. In
-    // the reading that ends a reporting visit before its report, the visit is already over.
-    Walker dropped = ended;
-    dropped.phase = kDropped;
-    dropped.region = w.region;
-    dropped.begin = cycle + kDropEnd;
-    for (const Branch& b : own) {
-      std::vector<Ports> shown = {Ports()};
-      if (!b.ports.start) shown.push_back(b.ports);
-      for (const Ports& p : shown) {
-        if (w.phase == kReport && !w.late_end) {
-          out.push_back({p, b.walker});
-          continue;
-        }
-        out.push_back({p, ended});
-        out.push_back({p, dropped});
-      }
+    // A dropped start shows nothing and waits like a made one. Any other drop ends the visit at
+    // this edge, and the cycle of the drop may show the visit's output or none, because the
+    // section leaves that open.
+    allowed.push_back(Ports());
+    if (walker_.phase == kStart) {
+      n.go_wait();
+      n.counted_from = "a visit dropped at its start";
+      return n;
     }
+    if (!(own == Ports())) allowed.push_back(own);
+    n = walker_;
+    n.go_idle();
+    n.counted_from.clear();
+    if (walker_.phase == kWrite && walker_.next == kEntries - 1) {
+      n.counted_from = "a visit dropped with its 64th staging write due";
+    }
+    return n;
   }
 
-  std::vector<Walker> walkers_;
-  std::map<std::pair<int64_t, int>, Decision> decisions_;
+  bool running_ = false;
+  Walker walker_;
+  Decision decision_;
 };
 
 }  // namespace walk
