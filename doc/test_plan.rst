@@ -397,11 +397,12 @@ the Migration and Rebalancer visits sections and the register tables of the inte
 specification, gives for each visit the source and target stack, the entries that move, their slots
 and whether the visit reports a full target. A second model runs the visit timing of the Rebalancer
 visits section beside the design and gives the rebalancer outputs of every cycle: the counted idle
-cycles, the region of each visit, its report at edge n + 67, its 64 staging writes in index order from
-edge n + 68 with one pause per used slot passed on the target, and the start in the cycle after the
-last write. The bench checks the outputs of every cycle against it, together with nothing while a
-migration runs or with automatic mode off, no start in a cycle with its region disabled, and the
-table at which each walk comes to rest. The bench README lists the stimulus of each test.
+cycles, the region of each visit, its report at edge n + 67 in a counted cycle, its 64 staging
+writes in index order from edge n + 68 with the pauses of the slot walk just before each moved
+entry, the start in the cycle after the last write, the four cycles of waiting after it and the end
+of a dropped visit at the edge of the drop. The bench checks the outputs of every cycle against
+it, together with nothing while a migration runs or with automatic mode off, no start in a cycle
+with its region disabled, and the table at which each walk comes to rest. The bench README lists the stimulus of each test.
 
 .. list-table::
    :header-rows: 1
@@ -418,7 +419,7 @@ table at which each walk comes to rest. The bench README lists the stimulus of e
      - the lowest free slot with scattered slots, budgets cut under slots in use and above 128, a full target reported at every visit
    * - interval
      - large
-     - reports at the period of the visit timing with one and with three regions
+     - reports at the period of the visit timing with one and with three regions, 66 cycles for a reporting visit
    * - in_turn
      - large
      - up to eight regions walking at once, each to its own table, none passed over
@@ -435,14 +436,14 @@ table at which each walk comes to rest. The bench README lists the stimulus of e
      - small
      - no staging write with one stack
 
-The Rebalancer visits section leaves three points open, and the timing model follows every choice
-until the outputs rule it out:
+The timing model keeps one state. The section leaves open only whether the cycle of a drop still
+shows the visit's output, and the model allows that output or none there.
 
-* whether the count takes the cycle of a no-free-slot report, so a reporting visit lasts 66 or 67
-  cycles, one choice for a whole run,
-* where the pauses of the slot walk fall between the moved entries,
-* when a cut visit ends, and whether the cycle of the cut still shows its output. The bench lets a
-  cut visit end up to 64 cycles after its cut, a limit of its own.
+visit_cut fails and is listed as a known failure. With the region disabled from the cycle of the
+start, the design counts again from the fourth cycle after the start instead of the fifth. With the
+region disabled from the cycle of the 64th staging write, it makes that write and counts from the
+same cycle, where the section ends the visit at the edge of the drop. The test stops at the first
+of these, so its last seven rounds do not run.
 
 In the small build no visit has an output, so its visit timing is checked only as the absence of
 every staging write, start and report.

@@ -37,23 +37,19 @@ cycle, and gives the exact rebalancer outputs of every cycle. Cycle n is the one
 | the 64 current entries are read | n + 1 to n + 64 |
 | the move is chosen with REBAL_CTRL of this cycle, and a visit with nothing to move ends | n + 65 |
 | the free slots are counted | n + 66 |
-| the no-free-slot report, which ends the visit | n + 67 |
-| staging entries 0 to 63 in index order, one per cycle, with one pause per slot in use that the slot walk passes on the target | from n + 68 |
-| the start, and the count waits until the migration has ended | the cycle after the 64th write |
-| a visit is cut when automatic mode is off, a migration runs or its region is disabled | any cycle from n + 1 to the start |
+| a visit with no free slot on the target ends | n + 66 |
+| the no-free-slot report, in a cycle that is counted | n + 67 |
+| staging entries 0 to 63 in index order, one per cycle | from n + 68 |
+| the start | the cycle after the 64th write |
+| four cycles of waiting, and after a start the count holds until the migration has ended | the four cycles after the start |
+| a visit is dropped when automatic mode is off, a migration runs or its region is disabled, and it ends at the edge of that cycle | any cycle from n + 1 to the one before the start |
+| a start is dropped for the same reasons, and the four cycles of waiting follow | the cycle of the start |
 
-The section leaves three points open, and the model follows every choice as a walker of its own. A
-walker is dropped in the first cycle in which the ports differ from what it gives, and the test fails
-when none is left:
-
-- Whether the count takes the cycle of the report, so a reporting visit lasts 66 or 67 cycles. The
-  choice holds for the whole run.
-- Where the pauses fall. A moved entry is written once the walk has passed every slot in use below
-  its own slot, and an unmoved one is written with the pauses of the moved entry before it taken and
-  those of the next one not yet taken.
-- When a cut visit ends, and whether the cycle of the cut still shows the visit's output. A cut
-  visit never starts and writes nothing after its cut, and the bench lets it end at any edge up to
-  64 cycles after the first cycle of the cut.
+The moved entries take the target's free slots in ascending order. Before the write of each moved
+entry the walk pauses one cycle for every slot in use between the free slot taken last and its own,
+so an unmoved entry is written with the pauses of the moved entries before it and no others. The
+report cycle is outside the visit, so no drop applies to it. The model keeps one state and fails
+the test in the first cycle in which the ports differ from every output it allows.
 
 The bench also checks every visit as a whole:
 
@@ -77,14 +73,28 @@ Every test runs the visit timing in every cycle from its first reset.
 |---|---|---|---|
 | hot_to_floor | large | seven settings of step (0 to 64), floor share (0 to 70), home shares and budgets (48 to 255), each on a random region: both cold, stack 0 hot, warm inside the hysteresis, both cold, stack 1 hot, both hot, both cold | the tables of every visit, the floor share, the return to the home shares, no visit at rest, warm or with both stacks hot |
 | target_slots | large | twelve targets: scattered slots, a budget cut under slots in use, budgets of 0, 32 to 40, 128, 129, 130, 200 and 255, fewer free slots than entries to move, a step of 100 and 127 | each moved entry at the lowest free slot, a report at every visit once the target is full and the table unchanged |
-| interval | large | a region with a full target at REBAL_INTERVAL 3, 150, 257, 1000 and 2048, then beside two regions at their floor at 400 and 1111 | reports at the period of the visit timing, one interval per region, 65 cycles per quiet visit and 66 or 67 for the reporting one, the same in every setting |
+| interval | large | a region with a full target at REBAL_INTERVAL 3, 150, 257, 1000 and 2048, then beside two regions at their floor at 400 and 1111 | reports at the period of the visit timing, one interval per region, 65 cycles per quiet visit and 66 for the reporting one |
 | in_turn | large | two rounds of three to eight regions with random tables, budgets, home shares, step and floor, one stack hot and then both cold, engine busy 80 to 300 cycles | every region's own sequence of tables, one turn per region, no region passed over |
 | busy | large | migrations of 500 to 1,800 cycles at REBAL_INTERVAL 600, then four software migrations of three to eight intervals that swap another region's table, with automatic mode turned on while they run | nothing while busy, the swapped table used by the next visit |
-| visit_cut | large | automatic mode off, a reset, or the region disabled and loaded again, in the table scan, at the first, a random, the 63rd and the 64th staging write and at the start | no start after a cut, the next visit writes all 64 entries, the walk carries on from the tables as they stand |
+| visit_cut | large | automatic mode off, a reset, or the region disabled and loaded again, in the table scan, at the first, a random, the 63rd and the 64th staging write and at the start | no start after a cut, the next visit writes all 64 entries at the time the visit timing gives, the walk carries on from the tables as they stand (fails, see below) |
 | random | both | 240,000 cycles of random codes, region setups and tables, step and floor, automatic mode, interval, software migrations and resets | every visit against the model, at least 20 moving visits and 3 reports in the large build |
 | one_stack | small | every region enabled or not, home shares from 0 to 64, the stack hot and cold | no staging write and no start |
 
+## Known failure
+
+visit_cut fails in every seed and is listed in `dv/known_failures.txt`. When the region is disabled
+from the cycle of the start, the design counts again from the fourth cycle after the start, where
+the section gives the fifth. When it is disabled from the cycle of the 64th staging write, the
+design makes that write, drops the start and counts again from the same cycle, where the section
+ends the visit at the edge of the drop and counts from the next cycle. The test stops at the start
+case in its eleventh round, so its last seven rounds do not run, the 64th-write case and a disable
+in the table scan among them. A copy of the model that takes the design's timing for the start case
+fails the 64th-write case in every seed from 1 to 11, and one that takes both passes the whole test.
+
 ## Cases checked by a weaker rule
+
+The cycle in which a visit is dropped may show the output that the visit would have given or none,
+because the section does not say which.
 
 The small build has one stack, so no visit there has an output. Its visit timing is seen only as
 the absence of every staging write, start and report.
