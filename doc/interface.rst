@@ -602,16 +602,18 @@ per cycle from edge n + 68. The moved entries take the target's free slots in as
 the walk pauses one cycle for every slot in use that it passes over. The pauses come just before the
 write of the moved entry that takes the next free slot. Each write sets MIG_REGION to the region.
 An unmoved entry is written as it stands in the current table. The start follows in the cycle after
-the 64th write. The rebalancer then waits four more cycles, whether the start was made or dropped,
-and after a start the count begins again when the migration has ended.
+the 64th write (cycle s). Whether the start is made or dropped, the count begins again in cycle
+s + 4 at the earliest, and after a start that was made, once the migration has ended.
 
 A visit is dropped without a start if automatic mode is clear, a migration runs or its region is
 disabled in any cycle from edge n + 1 to the cycle of the start. A CTRL write that clears automatic
 mode, or a REGION_CFG write that disables the region, with its access phase in the cycle of the 64th
 staging write therefore drops the start. A CTRL write that clears automatic mode in the cycle of the
-start leaves the migration running. The staging entries already written stay as written. A visit
-dropped before the cycle of its start ends at the edge that ends the cycle of the drop, and the count
-takes the next cycle.
+start leaves the migration running. The staging entries already written stay as written. A
+register write changes the condition from the cycle after its access phase. A visit dropped in a
+cycle c before the cycle of its 64th write ends at edge c, makes no staging write after cycle c, and
+the count takes cycle c + 1. A visit dropped in the cycle of its 64th write or of its start drops
+only the start, and the count then begins again in cycle s + 4.
 
 Temperature
 ~~~~~~~~~~~
