@@ -50,7 +50,7 @@ struct CycleInputs {
 // n + 65, reports in n + 67 and writes from n + 68.
 class VisitModel {
  public:
-  static const int kStartWait = 4;  // cycles after the start, made or dropped, before the count
+  static const int kStartWait = 3;  // cycles after the start cycle s, made or dropped, before the count
 
   // Returns an empty string while the ports follow the model. Nothing is checked before the first
   // reset, or after the first mismatch until the next reset.
@@ -77,7 +77,7 @@ class VisitModel {
   }
 
  private:
-  enum Phase { kIdle, kScan, kCount, kGap, kReport, kWrite, kStart, kWait };
+  enum Phase { kIdle, kScan, kCount, kGap, kReport, kWrite, kStart, kDropStart, kWait };
 
   struct Walker {
     Phase phase = kIdle;
@@ -88,7 +88,6 @@ class VisitModel {
     int next = 0;       // next staging entry to write
     int pauses = 0;     // pause cycles taken so far
     int wait = 0;       // cycles left after the start
-    std::string counted_from;  // drop that the count runs on from, named in a mismatch
 
     void go_idle() {
       phase = kIdle;
@@ -110,14 +109,13 @@ class VisitModel {
       if (phase == kIdle) {
         text = "idle, count " + std::to_string(count) + ", last region " + std::to_string(last);
       } else if (phase == kWait) {
-        text = "after a start, " + std::to_string(wait) + " cycles to wait";
+        text = "after the start cycle, " + std::to_string(wait) + " cycles to wait";
       } else {
         text = "visit of region " + std::to_string(region) + " begun at cycle " + std::to_string(begin);
         if (phase == kWrite) {
           text += ", next entry " + std::to_string(next) + " after " + std::to_string(pauses) + " pauses";
         }
       }
-      if (!counted_from.empty()) text += ", counted from the end of " + counted_from;
       return text;
     }
   };
@@ -136,7 +134,6 @@ class VisitModel {
     const State& s = *in.state;
     if (!s.auto_on) {
       w.count = 0;
-      w.counted_from.clear();
       return;
     }
     if (in.busy) return;
@@ -197,7 +194,6 @@ class VisitModel {
           choose(walker_.region, *in.state);
           if (!d.moves && !d.report) {
             n.go_idle();
-            n.counted_from.clear();
           } else {
             n.phase = kCount;
           }
@@ -226,8 +222,8 @@ class VisitModel {
       case kStart:
         out.start = true;
         n.go_wait();
-        n.counted_from.clear();
         break;
+      case kDropStart:
       case kReport:
       case kIdle:
       case kWait:
@@ -249,8 +245,13 @@ class VisitModel {
       case kReport:
         own.report = true;
         n.go_idle();
-        n.counted_from.clear();
         count_cycle(n, cycle, in);
+        allowed.push_back(own);
+        return n;
+
+      // The start of this visit was dropped with its 64th write.
+      case kDropStart:
+        n.go_wait();
         allowed.push_back(own);
         return n;
 
@@ -271,22 +272,26 @@ class VisitModel {
       return n;
     }
 
-    // A dropped start shows nothing and waits like a made one. Any other drop ends the visit at
-    // this edge, and the cycle of the drop may show the visit's output or none, because the
-    // section leaves that open.
-    allowed.push_back(Ports());
+    // DROPPED VISIT
+    // A drop in the cycle of the 64th write or of the start drops only the start, so the 64th
+    // write is made and the start cycle waits like a made start.
     if (walker_.phase == kStart) {
+      allowed.push_back(Ports());
       n.go_wait();
-      n.counted_from = "a visit dropped at its start";
       return n;
     }
-    if (!(own == Ports())) allowed.push_back(own);
+    if (own.write && own.index == kEntries - 1) {
+      allowed.push_back(own);
+      n.phase = kDropStart;
+      return n;
+    }
+
+    // An earlier drop ends the visit at this edge. Whether the cycle of the drop shows its own
+    // staging write is not stated, so the write or nothing is taken there.
+    allowed.push_back(Ports());
+    if (own.write) allowed.push_back(own);
     n = walker_;
     n.go_idle();
-    n.counted_from.clear();
-    if (walker_.phase == kWrite && walker_.next == kEntries - 1) {
-      n.counted_from = "a visit dropped with its 64th staging write due";
-    }
     return n;
   }
 
