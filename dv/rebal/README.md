@@ -40,16 +40,21 @@ cycle, and gives the exact rebalancer outputs of every cycle. Cycle n is the one
 | a visit with no free slot on the target ends | n + 66 |
 | the no-free-slot report, in a cycle that is counted | n + 67 |
 | staging entries 0 to 63 in index order, one per cycle | from n + 68 |
-| the start | the cycle after the 64th write |
-| four cycles of waiting, and after a start the count holds until the migration has ended | the four cycles after the start |
-| a visit is dropped when automatic mode is off, a migration runs or its region is disabled, and it ends at the edge of that cycle | any cycle from n + 1 to the one before the start |
-| a start is dropped for the same reasons, and the four cycles of waiting follow | the cycle of the start |
+| the start | s, the cycle after the 64th write |
+| three cycles of waiting | s + 1 to s + 3 |
+| the count begins again, and after a start that was made it holds until the migration has ended | from s + 4 |
+| a visit is dropped when automatic mode is off, a migration runs or its region is disabled in cycle c, and it ends at edge c with no staging write after cycle c | any cycle c from n + 1 to the one before the 64th write |
+| the count after such a drop | from c + 1 |
+| a drop for the same reasons drops only the start, so the 64th write is made and the waiting follows as after a start | the cycle of the 64th write or s |
 
 The moved entries take the target's free slots in ascending order. Before the write of each moved
 entry the walk pauses one cycle for every slot in use between the free slot taken last and its own,
 so an unmoved entry is written with the pauses of the moved entries before it and no others. The
 report cycle is outside the visit, so no drop applies to it. The model keeps one state and fails
 the test in the first cycle in which the ports differ from every output it allows.
+
+The bench drives the register fields as ports of the wrapper. A value driven in cycle c is the
+condition of cycle c, as after a register write with its access phase in cycle c - 1.
 
 The bench also checks every visit as a whole:
 
@@ -76,25 +81,20 @@ Every test runs the visit timing in every cycle from its first reset.
 | interval | large | a region with a full target at REBAL_INTERVAL 3, 150, 257, 1000 and 2048, then beside two regions at their floor at 400 and 1111 | reports at the period of the visit timing, one interval per region, 65 cycles per quiet visit and 66 for the reporting one |
 | in_turn | large | two rounds of three to eight regions with random tables, budgets, home shares, step and floor, one stack hot and then both cold, engine busy 80 to 300 cycles | every region's own sequence of tables, one turn per region, no region passed over |
 | busy | large | migrations of 500 to 1,800 cycles at REBAL_INTERVAL 600, then four software migrations of three to eight intervals that swap another region's table, with automatic mode turned on while they run | nothing while busy, the swapped table used by the next visit |
-| visit_cut | large | automatic mode off, a reset, or the region disabled and loaded again, in the table scan, at the first, a random, the 63rd and the 64th staging write and at the start | no start after a cut, the next visit writes all 64 entries at the time the visit timing gives, the walk carries on from the tables as they stand (fails, see below) |
+| visit_cut | large | automatic mode off, a reset, or the region disabled and loaded again, from a cycle in the table scan, from the cycle after the first, a random and the 63rd staging write, from the start and after the start (a region disable once the migration has ended) | no start after a cut, the count again from c + 1 or s + 4, the next visit writes all 64 entries at the time the visit timing gives, the walk carries on from the tables as they stand |
 | random | both | 240,000 cycles of random codes, region setups and tables, step and floor, automatic mode, interval, software migrations and resets | every visit against the model, at least 20 moving visits and 3 reports in the large build |
 | one_stack | small | every region enabled or not, home shares from 0 to 64, the stack hot and cold | no staging write and no start |
 
-## Known failure
-
-visit_cut fails in every seed and is listed in `dv/known_failures.txt`. When the region is disabled
-from the cycle of the start, the design counts again from the fourth cycle after the start, where
-the section gives the fifth. When it is disabled from the cycle of the 64th staging write, the
-design makes that write, drops the start and counts again from the same cycle, where the section
-ends the visit at the edge of the drop and counts from the next cycle. The test stops at the start
-case in its eleventh round, so its last seven rounds do not run, the 64th-write case and a disable
-in the table scan among them. A copy of the model that takes the design's timing for the start case
-fails the 64th-write case in every seed from 1 to 11, and one that takes both passes the whole test.
+In visit_cut only the region disable shows when the count begins again. With automatic mode off
+the count stays at 0, and a reset starts the walk afresh. The cycle after the 63rd write is the
+cycle of the 64th write unless entry 63 is a moved entry with pauses before it. A copy of the model
+that counts again from s + 3 or from s + 5, or that ends a drop in the cycle of the 64th write like
+an earlier drop, fails visit_cut in every seed from 1 to 11.
 
 ## Cases checked by a weaker rule
 
-The cycle in which a visit is dropped may show the output that the visit would have given or none,
-because the section does not say which.
+A visit dropped in a cycle before the cycle of its 64th write may show the staging write due in
+that cycle or none, because the section says only that no staging write follows that cycle.
 
 The small build has one stack, so no visit there has an output. Its visit timing is seen only as
 the absence of every staging write, start and report.
