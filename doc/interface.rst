@@ -611,8 +611,9 @@ mode, or a REGION_CFG write that disables the region, with its access phase in t
 staging write therefore drops the start. A CTRL write that clears automatic mode in the cycle of the
 start leaves the migration running. The staging entries already written stay as written. A
 register write changes the condition from the cycle after its access phase. A visit dropped in a
-cycle c before the cycle of its 64th write ends at edge c, makes no staging write after cycle c, and
-the count takes cycle c + 1. A visit dropped in the cycle of its 64th write or of its start drops
+cycle c before the cycle of its 64th write ends at edge c. It makes the staging write due in cycle c,
+if one is, and none after it, it makes no report if c is n + 66 or earlier, and the count takes
+cycle c + 1. A visit dropped in the cycle of its 64th write or of its start drops
 only the start, and the count then begins again in cycle s + 4.
 
 Temperature

@@ -151,7 +151,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | A burst that is both malformed and aimed at another host's extent is logged as a protocol error only. | The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe. |
 | The ingress read tracker's oldest-first R pick is approximate. | The pick rotates from just past the youngest entry, so an old entry that the allocator skipped can lose to a younger one. |
 | At or below the low watermark, with no read eligible or the write pool nearly full, the write mode can change every cycle. | The batching rule is followed as written. Both the switch to writes and the return to reads then hold at once, so the mode register alternates until one condition clears. Only the mode register shows it, because no write can issue in that state or the lane is taking writes anyway. |
-| The Rebalancer visits section does not say whether a visit dropped before the cycle of its 64th staging write makes the write due in the cycle of the drop. | The section says only that no staging write follows the cycle of the drop, so the walk bench takes the write or none in that cycle. Every other cycle of a visit is checked exactly. In the small build no visit has an output, so its timing is seen only as the absence of one. |
+| The rebalancer walk bench takes either outcome for the staging write due in the cycle of a drop, and does not check the report of a visit dropped at its choice or slot count. | The interface specification (Rebalancer visits) now says that the write due in the cycle of the drop is made and that such a visit makes no report, but the bench's visit model was written before those two sentences and still accepts the write or none in that cycle. Its random test drops no visit at its choice or slot count. Every other cycle of a visit is checked exactly. In the small build no visit has an output, so its timing is seen only as the absence of one. |
 | A listed known failure matches on the text of its failure messages. | `dv/run_all.sh` counts a listed test as known only when every failure message it printed contains one of the checks listed for it, so a crash, a watchdog or another failed check of perf_half_p99 fails CI. A new failure whose message happens to contain a listed check's text, in a test that also fails that check, would still pass as known. The top-level bench lists at most 40 messages per test and then says that more were cut, which never matches. |
 | While any entry is aged, a younger aged hit of a bank holds the PRE of an older aged miss of that bank. | The precharge rule for aged requests is the scheduler's stricter form, which the interface specification adopted after sched_age_order failed on the looser rule (a PRE for an aged request never closes a row that an older aged request targets). Only the oldest queued request is never held back by a younger one, so another older aged miss can wait for the younger hits of its bank, and a younger aged request of another bank can take the row bus first. sched_age_order passes seeds 1 to 40 on the large build. On the small build seed 17 (outside the list) fails the bench's own minimum of 50 compared request pairs with 44 pairs and no violation. The checks of the oldest request's bank and direction holds apply rarely (2 and 0 column commands in the listed large run, none in the small one), and no stimulus aims at them. |
 | The oldest request's progress rests on at most one column command every other cycle. | While the oldest entry is an aged miss, its bank takes no column command, and its row command wins the cycle after each column command, which the shared readiness leaves free. The PRE of that entry can still be held by new hits to its open row from the last two cycles, which only the queue depth bounds. While the oldest entry is an aged hit, the other direction takes no column command, which also idles that direction while the hit waits for tRCD or its grant. |
