@@ -8,12 +8,14 @@ SEED      ?= 1
 
 WAIVERS := $(wildcard $(ROOT)/rtl/hbc_lint.vlt)
 RTL     := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/prim/hbc_ram_1r1w.sv $(ROOT)/rtl/hbc_migrate.sv \
-           $(ROOT)/rtl/chk/hbc_migrate_chk.sv $(ROOT)/rtl/chk/hbc_migrate_cov.sv $(ROOT)/dv/common/hbc_cov_dump.sv
+           $(ROOT)/rtl/chk/hbc_ram_1r1w_chk.sv $(ROOT)/rtl/chk/hbc_migrate_chk.sv $(ROOT)/rtl/chk/hbc_migrate_cov.sv \
+           $(ROOT)/dv/common/hbc_cov_dump.sv
 TB_CPP  := $(ROOT)/dv/mig/mig_tb.cpp $(ROOT)/dv/common/coverage_dump.cpp
 MAP_RTL := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/hbc_addr_map.sv $(ROOT)/rtl/chk/hbc_addr_map_chk.sv \
            $(ROOT)/dv/common/hbc_cov_dump.sv
 MAP_CPP := $(ROOT)/dv/mig/map_swap_tb.cpp $(ROOT)/dv/common/coverage_dump.cpp
-RAM_RTL := $(ROOT)/rtl/prim/hbc_ram_1r1w_asap7.sv $(ROOT)/dv/mig/fakeregfile_model.sv $(ROOT)/dv/mig/hbc_ram_layout_tb.sv
+RAM_RTL := $(ROOT)/rtl/prim/hbc_ram_1r1w_asap7.sv $(ROOT)/rtl/chk/hbc_ram_1r1w_chk.sv $(ROOT)/dv/mig/fakeregfile_model.sv \
+           $(ROOT)/dv/mig/hbc_ram_layout_tb.sv
 RAM_CPP := $(ROOT)/dv/mig/ram_layout_tb.cpp
 
 COMMON_FLAGS := --cc --exe --build -j $(JOBS) -Wall -Wno-fatal --assert --x-assign unique --x-initial unique \

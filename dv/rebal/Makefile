@@ -8,7 +8,8 @@ SEED      ?= 1
 
 WAIVERS := $(wildcard $(ROOT)/rtl/hbc_lint.vlt)
 RTL     := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/prim/hbc_sync.sv $(ROOT)/rtl/hbc_rebalancer.sv \
-           $(ROOT)/rtl/chk/hbc_rebalancer_chk.sv $(ROOT)/dv/common/hbc_cov_dump.sv $(ROOT)/dv/rebal/hbc_rebal_tb.sv
+           $(ROOT)/rtl/chk/hbc_rebalancer_chk.sv $(ROOT)/rtl/chk/hbc_sync_chk.sv $(ROOT)/dv/common/hbc_cov_dump.sv \
+           $(ROOT)/dv/rebal/hbc_rebal_tb.sv
 TB_CPP  := $(ROOT)/dv/rebal/rebal_tb.cpp $(ROOT)/dv/common/coverage_dump.cpp
 HEADERS := $(ROOT)/dv/rebal/walk_model.h $(ROOT)/dv/common/dv_rand.h
 

@@ -7,7 +7,7 @@ SEED      ?= 1
 WAIVERS := $(wildcard $(ROOT)/rtl/hbc_lint.vlt)
 RTL     := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/prim/hbc_sync.sv $(ROOT)/rtl/hbc_rebalancer.sv \
            $(ROOT)/rtl/hbc_refresh_tick.sv $(ROOT)/rtl/chk/hbc_rebalancer_chk.sv \
-           $(ROOT)/rtl/chk/hbc_refresh_tick_chk.sv $(ROOT)/dv/thermal/hbc_thermal_tb.sv
+           $(ROOT)/rtl/chk/hbc_refresh_tick_chk.sv $(ROOT)/rtl/chk/hbc_sync_chk.sv $(ROOT)/dv/thermal/hbc_thermal_tb.sv
 TB_CPP  := $(ROOT)/dv/thermal/thermal_tb.cpp $(ROOT)/dv/common/hbm_model.cpp
 HEADERS := $(ROOT)/dv/common/hbm_model.h $(ROOT)/dv/common/dv_rand.h
 

@@ -29,11 +29,13 @@ endif
 # The schedulers and data lanes are verilated and compiled once each as libraries, and the top
 # links one copy per instance. Verilator's own --hierarchical cannot be used because the bound
 # checkers reach into these modules, so each library gets the checkers bound inside it and the
-# top gets the rest.
+# top gets the rest. The primitives of the data lane are used outside it as well, so their checkers
+# go into its library and into the top.
 BLOCKS             := hbc_pc_sched hbc_data_lane
+SHARED_CHECKERS    := %/hbc_fifo_chk.sv %/hbc_rr_arb_chk.sv %/hbc_ram_1r1w_chk.sv
 BLOCK_hbc_pc_sched  := %/hbc_pc_sched_chk.sv %/hbc_pc_sched_cov.sv %/hbc_pc_sched_timing_chk.sv \
-                       %/hbc_refresh_chk.sv %/hbc_refresh_cov.sv %/hbc_age_matrix_chk.sv
-BLOCK_hbc_data_lane := %/hbc_data_lane_chk.sv %/hbc_data_lane_cov.sv
+                       %/hbc_refresh_chk.sv %/hbc_refresh_cov.sv %/hbc_age_matrix_chk.sv %/hbc_gated_reg_chk.sv
+BLOCK_hbc_data_lane := %/hbc_data_lane_chk.sv %/hbc_data_lane_cov.sv $(SHARED_CHECKERS)
 
 # GATE-LEVEL BUILD
 # With GATE=1 the file list holds a gate-level model of hbc_top, verilated whole and without the
@@ -44,7 +46,7 @@ CHECKERS :=
 endif
 
 TOP_RTL       := $(filter-out $(foreach block,$(BLOCKS),%/$(block).sv),$(RTL))
-TOP_CHECKERS  := $(filter-out $(foreach block,$(BLOCKS),$(BLOCK_$(block))),$(CHECKERS))
+TOP_CHECKERS  := $(filter-out $(filter-out $(SHARED_CHECKERS),$(foreach block,$(BLOCKS),$(BLOCK_$(block)))),$(CHECKERS))
 WRAPPERS      := $(foreach block,$(BLOCKS),$(OUT)/$(block)/$(block).sv)
 LIBRARIES     := $(foreach block,$(BLOCKS),$(OUT)/$(block)/lib$(block).a)
 
