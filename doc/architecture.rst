@@ -62,7 +62,8 @@ One RTL serves two builds, which differ only in the configuration package that i
      - APB registers, tables, error status, counters, interrupt
 
 RAMs, clock gates, synchronizers and the reset synchronizer sit behind the wrappers in ``rtl/prim``. Bound checker
-modules in ``rtl/chk`` carry the concurrent assertions and are compiled into every test build.
+modules in ``rtl/chk`` carry the concurrent assertions and are compiled into every test build. Every
+primitive has a checker of its own as well.
 
 Host ingress
 ------------

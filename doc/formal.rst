@@ -17,7 +17,9 @@ takes. The scheduler never sees the registers, so the checker is instantiated by
 by ``dv/sched/hbc_pc_sched_prop_bind.sv`` on the wrapper of the scheduler bench. The scheduler
 harness also reads the bound checkers of the scheduler and its refresh slice
 (``hbc_pc_sched_chk.sv``, ``hbc_refresh_chk.sv``), whose invariants over the queue, the hit bits,
-the wait and link chains and the refresh credits are proved in a task of their own.
+the wait and link chains and the refresh credits are proved in a task of their own. No harness
+reads the checkers of the primitives (``hbc_fifo_chk.sv``, ``hbc_age_matrix_chk.sv`` and the
+others of ``rtl/prim``), so their assertions run in simulation only.
 
 Method
 ------
@@ -500,7 +502,11 @@ of both builds, and the scheduler, refresh and scheduler property checkers into 
 (large, small and the large build through the clock-gate model). In both CI runs every test of
 ``make test`` passed (269 of 269, with no test listed in ``dv/known_failures.txt``), so no property
 fired anywhere. With the refresh slice changed to force one owed refresh late, ``refresh_allowance``
-fired in ``sched_hot_at_postpone_limit`` together with ``a_postpone_bound``.
+fired in ``sched_hot_at_postpone_limit`` together with ``a_postpone_bound``. The checkers of the
+primitives came after those runs. The age matrix and gated register checkers are also compiled
+into the scheduler bench, the RAM wrapper checker into the migration and RAM layout benches, and
+the synchronizer checker into the rebalancer and thermal benches. The Primitive checkers section
+of the test plan gives the runs made with them.
 
 The migration checker that follows writes by their order was run in the top-level and migration
 benches of both builds, and every test passed. In the large build migration_live also ran with

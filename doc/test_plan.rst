@@ -364,12 +364,126 @@ specification gives:
 * whether a visit with nothing to move reports a full target,
 * the order of the staging writes, and a visit whose region or inputs change while it runs.
 
+Primitive checkers
+------------------
+
+Every primitive in ``rtl/prim`` has a bound checker of its own, so a FIFO overflow or a two-hot
+grant fires where it happens, not only where it changes the outputs of the unit around it. Each
+checker asserts the contract that the primitive's users rely on. Where a result depends on history,
+the checker keeps a small model written from that contract rather than from the primitive's code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 56 26
+
+   * - checker
+     - assertions
+     - benches
+   * - ``hbc_fifo_chk``
+     - The count, push_ready and pop_valid agree with a model count of the pushes and pops taken.
+       The head equals the oldest entry of a shifting model queue. A push refused by a full queue
+       is offered again unchanged.
+     - top-level (ingress AR, AW, W and R queues, data lane landing and destination queues)
+   * - ``hbc_rr_arb_chk``
+     - The grant is one-hot or zero, goes only to a requester and is given whenever any request
+       is. It stays the same while no grant was taken and the requests do not change. A request
+       held high is granted after at most N - 1 taken grants to the others.
+     - top-level (data lane, drain, stack router, ingress error pick)
+   * - ``hbc_age_matrix_chk``
+     - An allocation is one-hot. The order is antisymmetric and, among the slots allocated since
+       the reset, equal to a rank model of the allocation order. Each pick is one-hot or zero, a
+       requester, given whenever any request is, and the model's oldest requester.
+     - scheduler, top-level
+   * - ``hbc_gated_reg_chk``
+     - The register loads d after an enabled edge and holds otherwise. With a reset it holds the
+       reset value until its first load.
+     - scheduler (also through the clock-gate model), top-level
+   * - ``hbc_ram_1r1w_chk``
+     - No read and write go to one address in the same cycle. The read data equals a model of the
+       last word written at that address, and holds while rd_en is low.
+     - migration, RAM layout view, top-level
+   * - ``hbc_sync_chk``
+     - The output is zero until the first sample has passed every stage, and from then on equals
+       the input of STAGES edges before.
+     - rebalancer, thermal, top-level
+   * - ``hbc_rst_sync_chk``
+     - The output is asserted by the first edge after the input is, and is released on the
+       STAGES-th edge after the input's release and at no other time.
+     - top-level
+
+Some of these rules are the users' side of a handshake rather than the primitive's own:
+
+* The FIFO takes no push while full. On the AXI queues the host must keep offering the beat. The R
+  queue and the data lane queues ignore push_ready because their credits keep them from filling,
+  so a push into a full queue there would be lost. Both show as a refused push that is not offered
+  again.
+* The flop view of the RAM wrapper returns the old word on a read of the word written in the same
+  cycle, but the register-file macros of the layout view leave that read undefined, so no user may
+  read and write one address at once. The read data of such a cycle is not compared.
+* A FIFO may see pop_ready while empty (AXI RREADY does), and no pop is taken.
+
+The RAM wrapper has no reset, so its checker starts from declared initial values and follows the
+ports from the first edge, as the array does. The port rule is checked from the second edge, after
+the reset of the drivers has taken hold. The reset synchronizer's checker starts after the first
+edge with the reset asserted. The formal harnesses read their own file lists, which leave these
+checkers out.
+
+With the checkers compiled in, and each bench run as ``make test`` runs it, the scheduler bench
+(243 tests with the HBM model self-test), the migration bench (45), the thermal bench (10), the
+rebalancer bench (9) and the small build's top-level (54) and top-level migration (13) benches
+passed, so no primitive checker fired on the current RTL. The small build's top-level bench and
+the rebalancer bench also passed with coverage on. The large build's top-level benches were not
+run with them.
+
+To show that each checker can fire, one fault per primitive was planted in a scratch copy of the
+tree, and one bench was run on the copy:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 22 28
+
+   * - primitive
+     - planted fault
+     - bench and test
+     - assertions that fired
+   * - ``hbc_fifo``
+     - a push is taken while the queue is full (``push_fire`` without ``push_ready``)
+     - top-level small, w_ahead_exclusive
+     - ``a_count``, ``a_push_ready``, ``a_pop_valid`` and ``a_pop_data`` of the W queues
+   * - ``hbc_rr_arb``
+     - the winner keeps its priority (the mask taken as ``~(grant - 1)``)
+     - top-level small, random_traffic (seed 11)
+     - ``a_wait_bound`` of the stack router's lane arbiters. Over the 54 tests of the small build
+       it fired in 16, also at the router's PC arbiters, the drain and the ingress error pick.
+   * - ``hbc_age_matrix``
+     - a new entry is made older than every lower slot
+     - scheduler large, sched_rand_mix_a
+     - ``a_order`` and ``a_pick_oldest``, with ``a_new_youngest`` of the scheduler checker
+   * - ``hbc_gated_reg``
+     - the register without reset loads on every edge
+     - scheduler large, sched_rand_mix_a
+     - ``a_hold`` of the queue payload registers
+   * - ``hbc_ram_1r1w``
+     - the read port loads on every edge
+     - migration large, every test
+     - ``a_read_data`` and ``a_read_held`` of the copy buffer, in 14 of the 15 tests
+   * - ``hbc_sync``
+     - one stage instead of two
+     - rebalancer large, every test
+     - ``a_reset_zero`` in each of the 7 tests
+   * - ``hbc_rst_sync``
+     - the output follows the input
+     - top-level small, reset_under_traffic
+     - ``a_release_sync`` at the first release and at the resets of the test
+
 Model build
 -----------
 
 In the top-level benches the PC scheduler and the data lane are verilated on their own as Verilator
 libraries (``--lib-create``), and the top links one copy of each per instance. Each library is
-given the checkers bound inside it, and the top gets the others. We could not use
+given the checkers bound inside it, and the top gets the others. The FIFO, arbiter and RAM
+wrapper are used both in the data lane and outside it, so their checkers go into the lane's
+library and into the top. We could not use
 ``--hierarchical``, because the top-level pass then fails on the checkers that connect to signals
 inside the scheduler and the lane. The generated C++ is compiled at ``-O1``, and ccache is used
 when it is installed.

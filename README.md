@@ -153,7 +153,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | The oldest request's progress rests on at most one column command every other cycle. | While the oldest entry is an aged miss, its bank takes no column command, and its row command wins the cycle after each column command, which the shared readiness leaves free. The PRE of that entry can still be held by new hits to its open row from the last two cycles, which only the queue depth bounds. While the oldest entry is an aged hit, the other direction takes no column command, which also idles that direction while the hit waits for tRCD or its grant. |
 | A refresh request can wait up to 15 cycles after a refresh run ends, and an idle bank at the refresh pointer that waits for its own timing holds every REFpb of its PC. | The scan takes one bank per cycle and requests only in a run that starts at the pointer, so the order does not depend on where the scan happened to be. The wait is up to 63 cycles, or tRFCpb for a bank that was just refreshed. Only refreshes are delayed, and the refresh bounds hold. |
 | A fault that sends host writes to a finished bucket to the old slot until the swap passes the formal migration tasks. | The formal harness moves one bucket, and with one moving bucket the map takes the new slot anyway. Only the migration benches move several buckets, and this fault was not run against them. |
-| The primitives (`hbc_fifo`, `hbc_rr_arb`, `hbc_age_matrix`, `hbc_gated_reg`, the RAM wrapper and the synchronizers) carry no bound checker of their own. | Their users' checkers and the top-level models cover them only through the units that instantiate them, so a FIFO overflow or a two-hot grant is seen only where it changes a unit's outputs. |
+| The checkers of the primitives run in simulation only, and the synchronizer checkers see one clock. | No formal harness reads them, so the proofs of the scheduler, ingress and migration do not assert the age matrix order, the FIFO order or the RAM port rule. The benches drive the temperature inputs on the clock, so `hbc_sync_chk` checks only the latency and the reset value, and a code that comes out as a mix of old and new bits is left to the rebalancer's agreement filter. |
 | CI takes 76.4 minutes on two cores, over the half hour it aims at. | make test is 36.1 minutes of it, with the large-build top-level benches the longest (16.8 minutes), then mutants (18.7 minutes, in which the three proofs of the restored rows take 161, 193 and 176 s of job time) and formal (17.2 minutes, 8.8 of them the progress task). The run had its two cores to itself, but a layout and `make gate` ran on the other six, so memory bandwidth was shared; the previous run, beside one layout, took 56.5 minutes. |
 | The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads. | Larger models did not finish in five minutes. `model/README.md` lists what each leaves out. |
 | In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch. | Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot. |
