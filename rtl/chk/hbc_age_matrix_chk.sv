@@ -19,6 +19,10 @@ module hbc_age_matrix_chk #(
   logic [     N-1:0][RANK_W-1:0] rank_q;
   logic [     N-1:0]             allocated_q;
   logic [RANK_W-1:0]             alloc_rank;
+  logic                          alloc_one;
+
+  // Yosys has no $onehot, so the one-hot tests are spelled out for a formal harness to read.
+  assign alloc_one = (alloc_onehot != '0) && ((alloc_onehot & (alloc_onehot - 1'b1)) == '0);
 
   always_comb begin
     alloc_rank = '0;
@@ -35,7 +39,7 @@ module hbc_age_matrix_chk #(
         rank_q[i] <= RANK_W'(i);
       end
       allocated_q <= '0;
-    end else if (alloc_valid && $onehot(alloc_onehot)) begin
+    end else if (alloc_valid && alloc_one) begin
       for (int unsigned i = 0; i < N; i++) begin
         if (alloc_onehot[i]) begin
           rank_q[i] <= RANK_W'(N - 1);
@@ -64,7 +68,7 @@ module hbc_age_matrix_chk #(
           end
         end
       end
-      pick_ok[r] = $onehot0(oldest[r]) && ((oldest[r] & ~req[r]) == '0) &&
+      pick_ok[r] = ((oldest[r] & (oldest[r] - 1'b1)) == '0) && ((oldest[r] & ~req[r]) == '0) &&
           ((oldest[r] != '0) == (req[r] != '0));
       model_ok[r] = ((req[r] & ~allocated_q) != '0) || (oldest[r] == expected[r]);
     end
@@ -87,7 +91,7 @@ module hbc_age_matrix_chk #(
 
   // ALLOCATION
   a_alloc_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) !alloc_valid || $onehot(alloc_onehot));
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc_valid || alloc_one);
 
   // RELATION
   a_antisymmetric :
