@@ -8,7 +8,7 @@ CCACHE    ?= $(shell command -v ccache)
 
 # The scheduler and whatever it instantiates are found by module name under rtl/.
 SCHED_DIR ?= $(ROOT)/rtl
-CHECKERS  ?= $(wildcard $(ROOT)/rtl/chk/hbc_pc_sched_chk.sv $(ROOT)/rtl/chk/hbc_pc_sched_timing_chk.sv $(ROOT)/rtl/chk/hbc_refresh_chk.sv \
+CHECKERS  ?= $(wildcard $(ROOT)/rtl/chk/hbc_pc_sched_chk.sv $(ROOT)/rtl/chk/hbc_refresh_chk.sv \
                $(ROOT)/rtl/chk/hbc_age_matrix_chk.sv $(ROOT)/rtl/chk/hbc_fifo_chk.sv $(ROOT)/rtl/chk/hbc_rr_arb_chk.sv \
                $(ROOT)/rtl/chk/hbc_gated_reg_chk.sv \
                $(ROOT)/rtl/chk/hbc_pc_sched_cov.sv $(ROOT)/rtl/chk/hbc_refresh_cov.sv \

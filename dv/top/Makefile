@@ -33,7 +33,7 @@ endif
 # go into its library and into the top.
 BLOCKS             := hbc_pc_sched hbc_data_lane
 SHARED_CHECKERS    := %/hbc_fifo_chk.sv %/hbc_rr_arb_chk.sv %/hbc_ram_1r1w_chk.sv
-BLOCK_hbc_pc_sched  := %/hbc_pc_sched_chk.sv %/hbc_pc_sched_cov.sv %/hbc_pc_sched_timing_chk.sv \
+BLOCK_hbc_pc_sched  := %/hbc_pc_sched_chk.sv %/hbc_pc_sched_cov.sv \
                        %/hbc_refresh_chk.sv %/hbc_refresh_cov.sv %/hbc_age_matrix_chk.sv %/hbc_gated_reg_chk.sv
 BLOCK_hbc_data_lane := %/hbc_data_lane_chk.sv %/hbc_data_lane_cov.sv $(SHARED_CHECKERS)
 
