@@ -26,6 +26,11 @@ rtl/hbc_drain.sv
 rtl/hbc_regs_decode.sv
 rtl/hbc_regs_errors.sv
 rtl/hbc_regs_counters.sv
+rtl/hbc_regs_apb.sv
+rtl/hbc_regs_control.sv
+rtl/hbc_regs_regions.sv
+rtl/hbc_regs_isolation.sv
+rtl/hbc_regs_tables.sv
 rtl/hbc_regs.sv
 rtl/hbc_rebalancer.sv
 rtl/hbc_migrate.sv

@@ -20,8 +20,14 @@ lint_off -rule UNUSEDSIGNAL -file "*/hbc_rebalancer.sv" -match "*cfg_rebal*"
 // while a migration runs, so its error completion has no consumer.
 lint_off -rule UNUSEDSIGNAL -file "*/hbc_top.sv" -match "*map_err_*"
 
-// Reserved bits of the APB write data carry no field.
-lint_off -rule UNUSEDSIGNAL -file "*/hbc_regs.sv" -match "*apb_pwdata*"
+// Reserved bits of the APB write data carry no field. The sub-blocks of the register block take
+// the whole write data and address decode, and read only the fields of their own registers.
+lint_off -rule UNUSEDSIGNAL -file "*/hbc_regs_*.sv" -match "*apb_pwdata*"
+lint_off -rule UNUSEDSIGNAL -file "*/hbc_regs_*.sv" -match "*decode*"
+
+// Of a rebalancer table write, the control block takes the region and the tables take the entry.
+lint_off -rule UNUSEDSIGNAL -file "*/hbc_regs_control.sv" -match "*rebal_table_wr*"
+lint_off -rule UNUSEDSIGNAL -file "*/hbc_regs_tables.sv" -match "*rebal_table_wr*"
 
 // A gated register built without reset leaves its reset input unconnected inside.
 lint_off -rule UNUSEDSIGNAL -file "*/hbc_gated_reg.sv" -match "*rst_n*"

@@ -7,7 +7,9 @@ CCACHE    ?= $(shell command -v ccache)
 
 WAIVERS := $(wildcard $(ROOT)/rtl/hbc_lint.vlt)
 RTL     := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/hbc_regs_pkg.sv $(ROOT)/rtl/hbc_regs_decode.sv \
-           $(ROOT)/rtl/hbc_regs_errors.sv $(ROOT)/rtl/hbc_regs_counters.sv $(ROOT)/rtl/hbc_regs.sv \
+           $(ROOT)/rtl/hbc_regs_errors.sv $(ROOT)/rtl/hbc_regs_counters.sv $(ROOT)/rtl/hbc_regs_apb.sv \
+           $(ROOT)/rtl/hbc_regs_control.sv $(ROOT)/rtl/hbc_regs_regions.sv \
+           $(ROOT)/rtl/hbc_regs_isolation.sv $(ROOT)/rtl/hbc_regs_tables.sv $(ROOT)/rtl/hbc_regs.sv \
            $(ROOT)/rtl/chk/hbc_regs_chk.sv
 TB      := $(ROOT)/dv/regs/hbc_regs_tb.sv $(ROOT)/dv/common/hbc_cov_dump.sv $(ROOT)/dv/regs/hbc_regs_test.cpp \
            $(ROOT)/dv/common/coverage_dump.cpp

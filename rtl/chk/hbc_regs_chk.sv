@@ -235,4 +235,9 @@ module hbc_regs_chk
 
 endmodule
 
-bind hbc_regs hbc_regs_chk chk (.*);
+// The interrupt registers sit in the control sub-block.
+bind hbc_regs hbc_regs_chk chk (
+    .*,
+    .int_status_q(u_control.int_status_q),
+    .int_enable_q(u_control.int_enable_q)
+);
