@@ -376,7 +376,7 @@ The bench follows the file, as the smallest bench that builds the line.
   ``HBC_ICG_CELL``.
 * ``dv/mig`` takes the migration engine, the address map and the functions of ``hbc_pkg.sv`` that
   it calls (map bench), and the layout view of the RAM wrapper (``ram/layout``).
-* ``dv/regs`` takes the register block with its decode, error and counter parts.
+* ``dv/regs`` takes the register block with all of its sub-blocks.
 * ``dv/thermal`` takes the refresh tick and ``dv/rebal`` the table walk of the rebalancer. The
   walk only moves entries between stacks, so it runs in the large build.
 * Every other line runs one test of ``dv/top`` in the small build.
@@ -476,6 +476,8 @@ Notes on the draw
 * Rows 2, 3, 4, 10, 22 and 24 are killed by the shortest top-level tests, and row 21, which cuts
   the last lane out of the stack router's pool write data, only by all_ports_all_pcs, because the
   tests on one PC use one lane.
+* The register block was split into sub-blocks after the draws, so rows 16, 17, 33 and 34 now name
+  the sub-block file that their statement moved to, with the same statement and fault.
 
 Restored rows
 -------------
