@@ -286,6 +286,40 @@ The map checker asserts the rule itself. Every request that leaves stage 4 for a
 carries the entry that the tables and the migration state of that cycle give, whenever it read them.
 The engine checker asserts the swap tail and the opening state of the walk.
 
+Register block
+--------------
+
+``hbc_regs`` holds no logic of its own. It wires together the sub-blocks below, so that each one
+can be laid out as a unit of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sub-block
+     - contents
+   * - hbc_regs_decode
+     - address decode of the setup phase
+   * - hbc_regs_apb
+     - APB phases, the decode registered for the access phase, write refusal, PREADY, PSLVERR and
+       the read data register
+   * - hbc_regs_control
+     - control, timing, refresh, scheduler, thermal, rebalancer and interrupt registers, migration
+       control, and the status and counter reads, with the error log (hbc_regs_errors) and the event
+       counters (hbc_regs_counters) inside it
+   * - hbc_regs_regions
+     - region and region stack registers, with the check of a REGION_CFG write
+   * - hbc_regs_isolation
+     - extent and owner tables and the isolation hold
+   * - hbc_regs_tables
+     - current and staging tables, the swap, the rebalancer's staging writes and the stack and
+       slot check of a TABLE or STAGING write
+
+Every sub-block that holds registers also holds their slice of the read mux and returns zero for
+any other select. The APB block ORs the four slices into the read data register in the setup phase.
+A check on the write data is made in the setup phase by the sub-block that holds the register and
+is registered there. The APB block combines it with the state of the access phase when it decides
+whether to refuse the write.
+
 Budgets
 -------
 

@@ -370,14 +370,65 @@ The other units have not reached a finished layout:
      - the ports did not fit at the default settings. With the settings above and 30% utilization
        detailed routing reached 10 GB and was ended by the kernel's memory limit in its second pass,
        with 3,356 violations left, while other runs shared the machine.
-   * - ``hbc_stack_router``, ``hbc_drain``, ``hbc_regs``
-     - not started. ``make synth`` maps the stack router to 70,473 cells and the register block to
-       70,853 in the large build, and ``syn/synth_unit.sh`` maps them to 35,600 and 54,543 in the
-       small build, so the router would be laid out at the small build's 16 PCs and the register
-       block needs sub-blocks, since its tables stay the same size in both builds. The drain
-       (38,075 cells) takes the 512-bit read data of every lane of both stacks, 11,130 ports, so
-       it needs the pin settings above.
+   * - ``hbc_stack_router``, ``hbc_drain``
+     - not started. ``make synth`` maps the stack router to 70,473 cells in the large build, and
+       ``syn/synth_unit.sh`` maps it to 35,600 in the small build, so the router would be laid out
+       at the small build's 16 PCs. The drain (38,075 cells) takes the 512-bit read data of every
+       lane of both stacks, 11,130 ports, so it needs the pin settings above.
+   * - sub-blocks of ``hbc_regs``
+     - not started. The register block is laid out by its sub-blocks (below).
 
+
+The register block maps to 71,048 cells in the large build and 56,797 in the small one, because
+its tables have the same size in both. Its sub-blocks are laid out as units of their own
+(``make pnr UNIT=regs_tables`` and so on), and ``hbc_regs`` itself only wires them together. The
+figures below come from ``bash syn/synth_unit.sh <folder> <build> <module>``, which counts one
+tie cell per reset flop, where the layout flow uses one in all. Port bits include the clock and
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells, large
+     - cells, small
+     - port bits, large
+     - port bits, small
+   * - ``hbc_regs_tables``
+     - 39,401
+     - 39,243
+     - 4,794
+     - 4,772
+   * - ``hbc_regs_isolation``
+     - 17,624
+     - 6,061
+     - 2,563
+     - 957
+   * - ``hbc_regs_regions``
+     - 7,149
+     - 4,399
+     - 1,135
+     - 745
+   * - ``hbc_regs_control`` (with the error log and counters)
+     - 6,025
+     - 4,005
+     - 757
+     - 560
+   * - ``hbc_regs_apb``
+     - 364
+     - 354
+     - 243
+     - 236
+   * - ``hbc_regs_decode``
+     - 146
+     - 159
+     - 46
+     - 43
+
+The tables unit is close to the 40,000 cells past which a block is laid out by parts. Its 4,610
+flops each map to a flop, an inverter on its inverted output and a tie cell in this count, which
+is about 13,800 of its cells. It has 4,794 port bits in the large build, close to the 5,000 to
+7,000 ports that did not fit the die edge of the map units at the default pin settings.
 
 The ingress read path took 2 hours 21 minutes with 5 threads on a machine that was running other
 builds, 98 minutes of it in detailed routing, which needed 17.7 GB. The router started from 17,664

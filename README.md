@@ -139,7 +139,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 | Mutant row 9 is waived. | It changes only the reset value of the read tracker's `id_q`, which is read only behind its entry's valid bit, so no simulation can see it. Its eqy proof did not finish one partition in 11 minutes, and the Yosys equivalence passes did not finish their first structural step on the read path in 10 minutes, so it is not claimed as equivalent. It is one of the two waivers the requirements allow. |
 | The four scheduler rows of the mutant table were drawn on the changed RTL with the shares of the RTL before the change. | The scheduler, timing, refresh and derived-timing files were under change when the shares were computed, so their rows (27 to 30) were drawn afterwards, one each as the shares gave. The shares were not computed again. |
 | Equivalent mutants are proved with the equivalence passes of Yosys and a SymbiYosys miter, not with eqy or mcy, which the requirements name. | eqy cut the register block into 8,549 partitions and needed about 36 minutes per proof on one core, so rows 33 and 34 could not be proved in CI with it. The passes that eqy itself builds on prove them in 64 to 95 s per build. Row 32 holds only in the block, so its miter assumes that every table entry's stack is below NUM_STACKS, which bound checker assertions check in simulation only (with PWDATA held from the setup to the access phase, as APB requires and `a_pwdata_after_setup` checks). The miter's lemmas name the map's stage registers, so a rename in the RTL breaks it until it is updated. |
-| Five units have no finished layout: the address map's write and migration pipelines, the stack router, the drain and the register block. So `make pnr-report` does not give every unit's row, and release 1.0 is not declared. | The map takes whole configuration tables, about 7,000 ports, which did not fit the die edge at the platform's pin spacing. With pins on two layer pairs at one track and the clock-pin keep-out, the map's read pipeline and the migration engine met every check. The migration pipeline's detailed routing reached 10 GB and was ended by the memory limit beside other runs, and the write pipeline was stopped to free memory; neither has been run again with the keep-out. No layout was started for the stack router, the drain or the register block. The router and the register block are past 40,000 cells (70,473 and 70,853 in `make synth`); the router would be laid out at the small build's size (35,600 cells), while the register block is 54,543 cells in the small build too, since its tables do not shrink, so it needs sub-blocks. The ingress decoder and exit check are inside the two ingress path layouts. Only the layouts of this machine's current build folder are read by `make pnr-report`, and the earlier layouts of the ingress read path, the refresh tick generator, the rebalancer and the data lane are not in it. `doc/layout.rst` lists each run. |
+| Five units have no finished layout: the address map's write and migration pipelines, the stack router, the drain and the register block's sub-blocks. So `make pnr-report` does not give every unit's row, and release 1.0 is not declared. | The map takes whole configuration tables, about 7,000 ports, which did not fit the die edge at the platform's pin spacing. With pins on two layer pairs at one track and the clock-pin keep-out, the map's read pipeline and the migration engine met every check. The migration pipeline's detailed routing reached 10 GB and was ended by the memory limit beside other runs, and the write pipeline was stopped to free memory; neither has been run again with the keep-out. No layout was started for the stack router, the drain or the register block. The router and the register block are past 40,000 cells (70,473 and 70,853 in `make synth`); the router would be laid out at the small build's size (35,600 cells), while the register block's tables do not shrink, so it is split into sub-blocks that are laid out one by one. The largest, the current and staging tables, maps to 39,401 cells in the large build with `syn/synth_unit.sh`, close to the limit. The ingress decoder and exit check are inside the two ingress path layouts. Only the layouts of this machine's current build folder are read by `make pnr-report`, and the earlier layouts of the ingress read path, the refresh tick generator, the rebalancer and the data lane are not in it. `doc/layout.rst` lists each run. |
 | The gate-level run in Verilator is two-valued. | Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run. |
 | The migration map pipeline has no swap tail. | A request that read its entries in the cycle before the swap leaves with the old current entry. This is safe only because the engine never has a copy request in the map at a swap, so the re-read of the migration pipeline is not tested. |
 | The placement of a line in flight when its region is disabled and its table rewritten is not specified. | The line completes normally and is placed by the new table. |
