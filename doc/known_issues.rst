@@ -1,0 +1,79 @@
+Known issues
+============
+
+These are the targets the block misses, the tests that fail and stay in the suite, and the
+weaknesses we know of, each with its reason. A listed failing test is named in
+``dv/known_failures.txt`` with the checks it is expected to fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - issue
+     - reason
+   * - The PC scheduler with its refresh slice is 10,074 cells against the 6,000 target.
+     - This is the fourth structure (14,727, then 11,641, then 8,937, then 10,211, 10,271 after the aged PRE was freed from the bank-group ACT spacings, and 10,074 after tRCD was ended by the newest ACT of each bank, a change that mapped 64 cells larger in the timing unit alone, so the drop is mapping variation). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,125 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. ``doc/architecture.rst`` has the budget with each part measured.
+   * - p99 read latency with hot refresh at partial load in the large build is 27% above refresh off at half load, 34% at 0.4 load and 16% at 0.7 load, against the 15% target.
+     - This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in ``dv/known_failures.txt``. In the small build perf_half_p99 passes (109 against 99 cycles, +10.1%).
+   * - The small build sustains R 0.622 and 0.660 and W 0.311 and 0.329 beats per cycle on its two ports at full load with hot refresh, against the 0.9 and 0.45 target.
+     - small.perf_full fails on it and is listed in ``dv/known_failures.txt``, and its p99 at full load is met (+7.8%). With 8 PCs per port instead of 16, each PC must carry 0.17 lines per cycle, twice the large build's load, with half its queue depth. Probes on a copy of the RTL (not shipped) found the DRAM side far from its limits (row bus 26% busy, ACTs at 0.12 per cycle against 0.5 for tFAW) and the PC queues half full on average, because the stack router serves each channel in order and a PC without queue credit stalls its channel for every PC behind it. A router that let a channel pass a stalled PC reached 0.83 of the target at 16 entries of lookahead, where each 8-entry scheduler saturated at about 0.155 lines per cycle (36 cycles from enqueue to column command, 82% of reads needing their own PRE). A trial with 16-entry queues in the small build gave R 0.83 to 0.85. Meeting the target needs a faster scheduler as well as a router that passes stalled PCs, and neither was built.
+   * - After a block reset the refresh credits restart at zero, so the DRAM's refresh allowance is not kept across a block reset.
+     - The DRAM is not reset, and the block cannot know what it owed before the reset. Refreshes owed then, and those of the reset and its 1,024 recovery cycles, are not paid back, so a bank can pass its postponement allowance and data kept in the DRAM across a block reset can lose its retention margin.
+   * - With a tick period under 8 x tRFCpb more forced REFabs occur.
+     - The two shared refresh timers allow two REFpbs in flight per PC.
+   * - A bank that a row-hit stream keeps busy is refreshed only by forced REFabs, which stop the whole PC for tRFCab.
+     - Per-bank refresh takes idle banks only, as the refresh engine of the requirements is written, so a bank with queued requests is never chosen and reaches its postponement limit. In row_hit_refresh_due every one of the 10 refreshes of the streamed bank was a REFab, in both builds. Closing that bank early for a REFpb was not built.
+   * - Write batches are short under random traffic.
+     - perf_full averages 1.71 WRs per write batch (1.54 to 1.87 per PC), because the scheduler also enters write mode whenever no read is eligible, often with only a few writes queued, and returns to reads at the low watermark (2 queued writes in the large build). The bandwidth target is met with it, and no figure of the requirements bounds the batch length, so the test reports it without a bound.
+   * - The crossing to the hot rate with every bank at its postponement limit is reached only with the limit lowered.
+     - top_mig_hot_at_postpone_limit sets the postponement limit to 1 (and then 2), which puts all 512 banks at the limit in 5 of 20 crossings. At the reset limit of 8 traffic never holds every bank that long, so the crossing at the full limit is not run.
+   * - Formal depth is short of some cases.
+     - The migration proofs start after a simulated reset and software start, in a region of two lines per bucket (below the smallest size the register block takes) that moves one bucket into the only hole of a full region. With any host traffic they end at step 12, after the first copy read and before its copy write. The copy write, host requests after it and the table swap (step 20) are reached at depth 22 only with one host write or one host read in the run, so write_before_copy_to_old and read_before_copy_to_old, which compare two host requests, stop at step 12. A walk over several moving buckets is checked in simulation only. The scheduler proofs are bounded: timing, recovery and refresh allowance at depth 36 (one pair of ticks), issue, address and same-line order at depth 16, the internal invariants at depth 18, and the scheduler is proved with 4 banks, not 16. The oldest request's service bound is checked in formal only at the smallest timings (63 cycles, depth 74, ``formal_sched_progress``). At other timings it is checked in simulation only.
+   * - The postponement limit holds only while REF_TREFI / 2 is at least tRFCab and the forced refresh time F, and the block does not check the timing registers against it.
+     - The interface specification (Refresh) gives F = NUM_BANKS + 1 + max(tRFCpb, tRREFD, tRC, tRP + max(tRAS, tRCD, WL + 2 + tWR, tRTP)), 81 cycles at the reset values against a hot period of 780. The formal run with every timing free that broke the limit (REF_TREFI 32, tWR 3, tRP 4) has F = 18 with its 4 banks. sched_forced_refresh_time keeps the limit with F equal to the hot period and breaks it one cycle past, for every term but tRFCpb. Since a REFpb that takes a bank off the limit cancels the forced refresh, the tRFCpb profile reaches 45 of its 48 cycles and no REFab at the bound, so that term of F is no longer shown to be reached. Settings that only just meet the rule leave few cycles for column commands.
+   * - No test shows when a tick enters the HBM command model's owed counts.
+     - Every top-level test checks that each PC's recovery PREA is registered at the edge at which its stack's tick model stops holding the tick counter, and the thermal bench checks the tick generator against the tick model in every cycle, so the model's ticks fall on the block's own edges. A tick model started one edge early or late fails at the first recovery (run with one_pc_single, reset_recovery and refresh_pace). The owed count takes each tick from the next cycle on, as the Refresh section gives it, but owed counts that took the tick one edge earlier passed reset_recovery, refresh_pace, refresh_hot, row_hit_refresh_due and refresh_round_robin in the small build, and one edge later passed those and refresh_spread, phy_ready_drop and tick_hot_late. A tick only ever lets the block refresh more, and pull-in keeps one refresh of margin, so the block's commands never come within a cycle of either bound. Only a REFab registered exactly at the next tick would show the early side, and that needs a forced refresh of exactly F cycles at a tick period of F, which no top-level test sets up.
+   * - In the top-level benches each migration property instance watches one line.
+     - One instance watches the first line the engine copies, from its copy read on, and takes few host writes in most tests. The other watches device line 0 from reset, and only top_mig_first_line_hammer aims traffic at it. A fault that misplaces writes to other lines is caught by the read checks and the map checker alone. Against the finished-bucket fault below, the first instance fired in 3 of the 9 top-level migration tests that fail in the large build and in 4 of the 6 in the small build, and the line 0 instance only in top_mig_first_line_hammer.
+   * - Mutant row 9 is waived.
+     - It changes only the reset value of the read tracker's ``id_q``, which is read only behind its entry's valid bit, so no simulation can see it. Its eqy proof did not finish one partition in 11 minutes, and the Yosys equivalence passes did not finish their first structural step on the read path in 10 minutes, so it is not claimed as equivalent. It is one of the two waivers the requirements allow.
+   * - The four scheduler rows of the mutant table were drawn on the changed RTL with the shares of the RTL before the change.
+     - The scheduler, timing, refresh and derived-timing files were under change when the shares were computed, so their rows (27 to 30) were drawn afterwards, one each as the shares gave. The shares were not computed again.
+   * - Equivalent mutants are proved with the equivalence passes of Yosys and a SymbiYosys miter, not with eqy or mcy, which the requirements name.
+     - eqy cut the register block into 8,549 partitions and needed about 36 minutes per proof on one core, so rows 33 and 34 could not be proved in CI with it. The passes that eqy itself builds on prove them in 64 to 95 s per build. Row 32 holds only in the block, so its miter assumes that every table entry's stack is below NUM_STACKS, which bound checker assertions check in simulation only (with PWDATA held from the setup to the access phase, as APB requires and ``a_pwdata_after_setup`` checks). The miter's lemmas name the map's stage registers, so a rename in the RTL breaks it until it is updated.
+   * - Five units have no finished layout: the address map's write and migration pipelines, the stack router, the drain and the register block's sub-blocks. So ``make pnr-report`` does not give every unit's row, and release 1.0 is not declared.
+     - The map takes whole configuration tables, about 7,000 ports, which did not fit the die edge at the platform's pin spacing. With pins on two layer pairs at one track and the clock-pin keep-out, the map's read pipeline and the migration engine met every check. The migration pipeline's detailed routing reached 10 GB and was ended by the memory limit beside other runs, and the write pipeline was stopped to free memory; neither has been run again with the keep-out. No layout was started for the stack router, the drain or the register block. The router and the register block are past 40,000 cells (70,473 and 70,853 in ``make synth``); the router would be laid out at the small build's size (35,600 cells), while the register block's tables do not shrink, so it is split into sub-blocks that are laid out one by one. The largest, the current and staging tables, maps to 39,401 cells in the large build with ``syn/synth_unit.sh``, close to the limit. The ingress decoder and exit check are inside the two ingress path layouts. Only the layouts of this machine's current build folder are read by ``make pnr-report``, and the earlier layouts of the ingress read path, the refresh tick generator, the rebalancer and the data lane are not in it. ``doc/layout.rst`` lists each run.
+   * - The gate-level run in Verilator is two-valued.
+     - Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run.
+   * - The migration map pipeline has no swap tail.
+     - A request that read its entries in the cycle before the swap leaves with the old current entry. This is safe only because the engine never has a copy request in the map at a swap, so the re-read of the migration pipeline is not tested.
+   * - A line in flight when its region is disabled can be misplaced, in another region's slots too, if the region's base, size, stack bases or table are written before it completes.
+     - Each map stage reads the region's configuration in its own cycle, and the block does not check this. The interface specification (Address mapping) gives the result as undefined and the EXTENT or OWNER write that software makes first to avoid it.
+   * - An EXTENT or OWNER write has no bound on its PREADY wait once PC queues are loaded, and waits as long as a PHY is down if a line in flight targets a full queue.
+     - The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 8 cycles in the large build and 7 in the small one (CI run at commit e126dc7). APB allows the wait, but a bus watchdog could fire on it.
+   * - A burst that is both malformed and aimed at another host's extent is logged as a protocol error only.
+     - The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe.
+   * - The ingress read tracker's oldest-first R pick is approximate.
+     - The pick rotates from just past the youngest entry, so an old entry that the allocator skipped can lose to a younger one.
+   * - At or below the low watermark, with no read eligible or the write pool nearly full, the write mode can change every cycle.
+     - The batching rule is followed as written. Both the switch to writes and the return to reads then hold at once, so the mode register alternates until one condition clears. Only the mode register shows it, because no write can issue in that state or the lane is taking writes anyway.
+   * - The rebalancer walk bench takes either outcome for the staging write due in the cycle of a drop, and does not check the report of a visit dropped at its choice or slot count.
+     - The interface specification (Rebalancer visits) now says that the write due in the cycle of the drop is made and that such a visit makes no report, but the bench's visit model was written before those two sentences and still accepts the write or none in that cycle. Its random test drops no visit at its choice or slot count. Every other cycle of a visit is checked exactly. In the small build no visit has an output, so its timing is seen only as the absence of one.
+   * - A listed known failure matches on the text of its failure messages.
+     - ``dv/run_all.sh`` counts a listed test as known only when every failure message it printed contains one of the checks listed for it, so a crash, a watchdog or another failed check of perf_half_p99 fails CI. A new failure whose message happens to contain a listed check's text, in a test that also fails that check, would still pass as known. The top-level bench lists at most 40 messages per test and then says that more were cut, which never matches.
+   * - While any entry is aged, a younger aged hit of a bank holds the PRE of an older aged miss of that bank.
+     - The precharge rule for aged requests is the scheduler's stricter form, which the interface specification adopted after sched_age_order failed on the looser rule (a PRE for an aged request never closes a row that an older aged request targets). Only the oldest queued request is never held back by a younger one, so another older aged miss can wait for the younger hits of its bank, and a younger aged request of another bank can take the row bus first. sched_age_order passes seeds 1 to 40 on the large build. On the small build seed 17 (outside the list) fails the bench's own minimum of 50 compared request pairs with 44 pairs and no violation. The checks of the oldest request's bank and direction holds apply rarely (2 and 0 column commands in the listed large run, none in the small one), and no stimulus aims at them.
+   * - The oldest request's progress rests on at most one column command every other cycle.
+     - While the oldest entry is an aged miss, its bank takes no column command, and its row command wins the cycle after each column command, which the shared readiness leaves free. The PRE of that entry can still be held by new hits to its open row from the last two cycles, which only the queue depth bounds. While the oldest entry is an aged hit, the other direction takes no column command, which also idles that direction while the hit waits for tRCD or its grant.
+   * - A refresh request can wait up to 15 cycles after a refresh run ends, and an idle bank at the refresh pointer that waits for its own timing holds every REFpb of its PC.
+     - The scan takes one bank per cycle and requests only in a run that starts at the pointer, so the order does not depend on where the scan happened to be. The wait is up to 63 cycles, or tRFCpb for a bank that was just refreshed. Only refreshes are delayed, and the refresh bounds hold.
+   * - A fault that sends host writes to a finished bucket to the old slot until the swap passes the formal migration tasks.
+     - The formal harness moves one bucket, and with one moving bucket the map takes the new slot anyway. Only simulation catches this fault. Planted in a copy of the map for the buckets that move, it fails map_swap of the map testbench in both builds on the location of its requests, and 9 of the 17 top-level migration tests in the large build, 6 of the 13 in the small build and migration_live in the large build, each on reads that miss the model and on the map checker. It is not a row of the mutant table, so ``make mutants`` does not run it.
+   * - The checkers of the primitives run in simulation only, and the synchronizer checkers see one clock.
+     - No formal harness reads them, so the proofs of the scheduler, ingress and migration do not assert the age matrix order, the FIFO order or the RAM port rule. The benches drive the temperature inputs on the clock, so ``hbc_sync_chk`` checks only the latency and the reset value, and a code that comes out as a mix of old and new bits is left to the rebalancer's agreement filter.
+   * - CI takes 76.4 minutes on two cores, over the half hour it aims at.
+     - make test is 36.1 minutes of it, with the large-build top-level benches the longest (16.8 minutes), then mutants (18.7 minutes, in which the three proofs of the restored rows take 161, 193 and 176 s of job time) and formal (17.2 minutes, 8.8 of them the progress task). The run had its two cores to itself, but a layout and ``make gate`` ran on the other six, so memory bandwidth was shared; the previous run, beside one layout, took 56.5 minutes.
+   * - The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads.
+     - Larger models did not finish in five minutes. ``model/README.md`` lists what each leaves out.
+   * - In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch.
+     - Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot.
