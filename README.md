@@ -111,7 +111,7 @@ counted.
 | migration engine, laid out | as above | 35,766 cells (copy buffer in flops), 4,085 um², setup +925 ps WC and +1,655 ps BC, hold +84 ps WC and +30 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=migrate CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` and `CORE_UTILIZATION=30` |
 | small build from X in Icarus, control outputs known after reset | every one | met (541,039 cells with 640 clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 541,039-cell netlist with its clock gates (1,307 cycles in 2.8 s, after a 14.5-minute, 4.1 GB Verilator build) | `make gate` |
-| full large build, cells summed over units | none | 1,950,168 (the ingress 98,994 per port, the PC scheduler 10,860 per PC in this flow's mapping) | `make synth` |
+| full large build, cells summed over units | none | 1,955,803 (the ingress 98,994 per port, the PC scheduler 10,945 per PC in this flow's mapping, the register block 71,048) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +681.4 ps (stack router) | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since 30 tests were added | `bash .ci/run` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 76.4 minutes on 2026-12-20 at commit e126dc7 (370 passed, 0 failed, 2 known failures run), of which make test 36.1 minutes, formal 1,030 s and mutants 1,124 s | `bash .ci/run` |
@@ -119,7 +119,7 @@ counted.
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
 count differs from that of `make synth-pc`, which uses the flow's own synthesis and is the figure
-against the target. It was run on commit e126dc7, whose RTL is the current one. Paths between units are covered by the 20% input and output
+against the target. It was run on commit 5835bd3, whose RTL is the current one, in 936 s with two jobs. Paths between units are covered by the 20% input and output
 delay budget at every unit boundary. The top level adds no logic between units except the OR of the
 four ingress isolation busy flags into the register block. The perf and migration figures are printed in
 `build/test_logs/top_large.log` and `top_mig_large.log`. The two-core CI run had its two cores to itself, while layouts ran on the other six.
