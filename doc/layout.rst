@@ -369,9 +369,9 @@ The other units have not reached a finished layout:
      - at the default pin settings, 7,000-odd ports did not fit the die edge. With the settings above
        and 30% utilization it was stopped in placement, to leave memory for the other runs. With the
        clock-pin keep-out and 25% utilization (RTL of commit c2d9c57) detailed routing came down from
-       7,968 violations to 1, a short on M6, by its 13th iteration and kept it to the 53rd, when the
-       run was stopped after 2 hours 59 minutes (peak 11.1 GB) because each iteration then took
-       6 minutes. It has not been run at a lower utilization yet.
+       7,968 violations to 1, a short on M6, in 20 iterations and kept it for 26 more, until the run
+       was stopped 2 hours 58 minutes after it began (detailed routing peaked at 11.1 GB), because
+       each iteration then took 6 minutes. It has not been run at a lower utilization yet.
    * - ``hbc_addr_map`` (migration pipeline, ``PARAMS="MIGRATION 1 HAS_DATA 1"
        FLOW_VARIANT=migrate``)
      - the ports did not fit at the default settings. With the settings above and 30% utilization
