@@ -255,13 +255,13 @@ Each unit is laid out at the size of the build named in the table.
      - 0
      - 0
    * - ``hbc_refresh_tick``
-     - 334
+     - 869
      - 0
-     - 33
-     - +1,001.2
-     - +107.8
-     - +1,274.3
-     - +49.1
+     - 103
+     - +758.2
+     - +59.4
+     - +1,167.1
+     - +27.3
      - 0
      - 0
    * - ``hbc_pc_sched``
@@ -314,6 +314,32 @@ Each unit is laid out at the size of the build named in the table.
      - +30.4
      - 0
      - 0
+   * - ``hbc_regs_decode``
+     - 246
+     - 0
+     - 20
+     - +1,111.7
+     - +1,067.6
+     - +1,322.3
+     - +1,031.3
+     - 0
+     - 0
+   * - ``hbc_regs_apb``
+     - 695
+     - 0
+     - 68
+     - +1,195.8
+     - +103.5
+     - +1,362.5
+     - +47.6
+     - 0
+     - 0
+
+The refresh tick generator was laid out again on the RTL of commit fdb9672, in the build folder
+that ``make pnr-report`` reads. Its 869 cells against the 334 of its first layout come from the
+pace and recovery counters added since. The register decode and APB sub-blocks were laid out on
+the same RTL in 2 and 3 minutes. The decode is combinational, so its hold figures are those of
+the port delays alone.
 
 The PC scheduler was laid out again on the RTL of commit 014edea, which is the scheduler RTL as it
 stands, with the aged PRE freed from the bank-group ACT spacings (review row 30). Its worst setup
@@ -448,9 +474,9 @@ after detailed routing and extraction. The selection loop therefore meets 400 MH
 entries as it is, and the tracker is not pipelined further. Hold is tightest at the fast corner
 (+14.2 ps).
 
-The gate-level figures of ``make gate`` are these, from a run on the RTL of commit e126dc7. They
-were taken with three compile jobs on a machine that was running a layout and a CI run at the
-same time.
+The gate-level figures of ``make gate`` are these, from a run on the RTL of commit 5835bd3. They
+were taken with two compile jobs on a machine that was running a layout and ``make synth`` at the
+same time, and a CI run during its last 20 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -458,8 +484,8 @@ same time.
    * - step
      - result
    * - synthesis of ``hbc_top``, small build
-     - 541,039 cells (85,371 um²) with 640 clock gates, RAM wrappers excluded, 16 minutes wall and
-       2.3 GB peak
+     - 541,810 cells (85,489 um²) with 640 clock gates, RAM wrappers excluded, 15.5 minutes wall
+       and 2.3 GB peak
    * - cell models against the platform's models
      - pass, 28,721 compared outputs, with and without the timing sections
    * - ``hbc_refresh_tick`` netlist against its RTL
@@ -468,13 +494,13 @@ same time.
      - pass, 100,000 cycles with 223 resets and 23,600 writes, and fails without
        ``--x-initial-edge``
    * - Icarus compile of the flattened netlist, then the reset run
-     - 1.6 minutes and 4.4 GB, then 1.1 minutes and 1.4 GB to run 208 cycles
+     - 1.6 minutes and 4.4 GB, then 1.2 minutes and 1.4 GB to run 208 cycles
    * - reset from unknown state
      - pass, every checked output known in reset and for 200 idle cycles after it
    * - Verilator build of the top-level testbench on the cell model
-     - 14.5 minutes wall and 4.1 GB peak
+     - 16.2 minutes wall and 4.1 GB peak
    * - ``one_pc_single`` on the netlist
-     - pass, 1,307 cycles in 2.8 s
+     - pass, 1,307 cycles in 1.1 s
    * - the 22 other small-build runs of the top-level test list as it stood then, on the netlist
        of an earlier RTL (527,007 cells), each started by hand with ``GATE_TEST`` and not by
        ``make gate``, and not repeated on this netlist

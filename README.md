@@ -101,7 +101,7 @@ counted.
 | cover points hit, none counted in reset | every one | 58 of 58 in the test plan, from the data of the CI run below | `make coverage` |
 | formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 1,030 s on 2 cores in the CI run below | `make formal` |
 | mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 1,124 s on 2 cores in the CI run below | `make mutants` |
-| refresh tick generator, laid out | routed, no DRC, no negative slack | 334 cells, setup +1001 ps WC and +1274 ps BC, hold +108 ps WC and +49 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
+| refresh tick generator, laid out | routed, no DRC, no negative slack | 869 cells, 103 um², setup +758 ps WC and +1,167 ps BC, hold +59 ps WC and +27 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps | `make pnr UNIT=ingress_rd` |
 | ingress write path, laid out | as above | 55,165 cells, 7,271 um², setup +484 ps WC and +1,119 ps BC, hold +81 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=ingress_wr` with the pin settings of `doc/layout.rst` |
 | PC scheduler with refresh slice and its 32 clock gates, laid out | as above | 11,735 cells, 1,683 um², setup +404 ps WC and +1,302 ps BC, hold +80 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=pc_sched` |
@@ -109,8 +109,8 @@ counted.
 | data lane, laid out | as above | 29,547 cells and 13 macros, 5,512 um², setup +1,099 ps WC and +1,554 ps BC, hold +55 ps WC and +6 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=data_lane` with the pin settings of `doc/layout.rst` |
 | address map read pipeline, laid out | as above | 19,063 cells, 1,679 um², setup +777 ps WC and +1,407 ps BC, hold +97 ps WC and +45 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=addr_map PARAMS="HAS_DATA 0" FLOW_VARIANT=read CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` |
 | migration engine, laid out | as above | 35,766 cells (copy buffer in flops), 4,085 um², setup +925 ps WC and +1,655 ps BC, hold +84 ps WC and +30 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=migrate CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` and `CORE_UTILIZATION=30` |
-| small build from X in Icarus, control outputs known after reset | every one | met (541,039 cells with 640 clock gates) | `make gate` |
-| small build netlist, one top-level test | passes | one_pc_single passes on the 541,039-cell netlist with its clock gates (1,307 cycles in 2.8 s, after a 14.5-minute, 4.1 GB Verilator build) | `make gate` |
+| small build from X in Icarus, control outputs known after reset | every one | met (541,810 cells with 640 clock gates) | `make gate` |
+| small build netlist, one top-level test | passes | one_pc_single passes on the 541,810-cell netlist with its clock gates (1,307 cycles in 1.1 s, after a 16.2-minute, 4.1 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,955,803 (the ingress 98,994 per port, the PC scheduler 10,945 per PC in this flow's mapping, the register block 71,048) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +681.4 ps (stack router) | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since 30 tests were added | `bash .ci/run` |
