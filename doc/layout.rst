@@ -336,9 +336,9 @@ Each unit is laid out at the size of the build named in the table.
      - 0
 
 The refresh tick generator was laid out again on the RTL of commit fdb9672, in the build folder
-that ``make pnr-report`` reads. Its 869 cells against the 334 of its first layout come from the
-pace and recovery counters added since. The register decode and APB sub-blocks were laid out on
-the same RTL in 2 and 3 minutes. The decode is combinational, so its hold figures are those of
+that ``make pnr-report`` reads. Its first layout, of 334 cells, was made on an earlier RTL of the
+unit. The register decode and APB sub-blocks were laid out on the RTL of commit de4d7d0 in 2 and
+3 minutes. The decode is combinational, so its hold figures are those of
 the port delays alone.
 
 The PC scheduler was laid out again on the RTL of commit 014edea, which is the scheduler RTL as it
