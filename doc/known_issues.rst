@@ -71,6 +71,16 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The formal harness moves one bucket, and with one moving bucket the map takes the new slot anyway. Only simulation catches this fault. Planted in a copy of the map for the buckets that move, it fails map_swap of the map testbench in both builds on the location of its requests, and 9 of the 17 top-level migration tests in the large build, 6 of the 13 in the small build and migration_live in the large build, each on reads that miss the model and on the map checker. It is not a row of the mutant table, so ``make mutants`` does not run it.
    * - The checkers of the primitives run in simulation only, and the synchronizer checkers see one clock.
      - No formal harness reads them, so the proofs of the scheduler, ingress and migration do not assert the age matrix order, the FIFO order or the RAM port rule. The benches drive the temperature inputs on the clock, so ``hbc_sync_chk`` checks only the latency and the reset value, and a code that comes out as a mix of old and new bits is left to the rebalancer's agreement filter.
+   * - The block does not check that the slots of a table are distinct or that regions do not overlap.
+     - Two entries that name one slot, or two regions that share slots, make their lines share DRAM locations. The interface specification (Address mapping) gives the results as undefined, and only a migration's start check refuses a staging table whose entries share a slot.
+   * - Timing register changes with commands in flight are tested for tRCD only.
+     - sched_rcd_lowered and sched_rcd_raised change TIM_RCD around open banks. The HBM command model checks every spacing against the register value in force, so it would flag a spacing raised after it started, and no test raises another spacing with commands in flight. Whether the other per-bank counters keep their spacings across a raise was not examined.
+   * - The small build's migration test moves 4 buckets, and its host bandwidth loss is close to its bound.
+     - top_mig_small_rate_cap moves 4 buckets where the large build moves 6, because the spare entries of a one-stack table allow no more. It lost W 0.090 beats per cycle against the 0.10 bound on its seed, and 0.002 to 0.074 on seeds 2 to 4 (not in the list).
+   * - The PCs of a stack can issue their first REFpbs together after reset.
+     - In the small build at seed 405, PCs 0 to 5 issued their first REFpb in one cycle and PCs 6 to 10 and 11 to 15 16 and 32 cycles later, despite the pace pulse of each PC being offset by three cycles. The specification allows it, but the stagger is weaker than the pulses suggest.
+   * - Some checks of the edge tests where requests meet rest on repeated runs.
+     - end_edges finds the swap edge from TABLE reads in runs that replay one stimulus, so the TABLE read edge is checked only against the busy clear and INT_STATUS. reset_apb_edges cannot tell a lost EXTENT write from a reset one, because both read 0, and locked_phy_edge does not check that a new TIM value is used from edge n + 2.
    * - CI takes 76.4 minutes on two cores, over the half hour it aims at.
      - make test is 36.1 minutes of it, with the large-build top-level benches the longest (16.8 minutes), then mutants (18.7 minutes, in which the three proofs of the restored rows take 161, 193 and 176 s of job time) and formal (17.2 minutes, 8.8 of them the progress task). The run had its two cores to itself, but a layout and ``make gate`` ran on the other six, so memory bandwidth was shared; the previous run, beside one layout, took 56.5 minutes.
    * - The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads.
