@@ -78,7 +78,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - The small build's migration test moves 4 buckets, and its host bandwidth loss is close to its bound.
      - top_mig_small_rate_cap moves 4 buckets where the large build moves 6, because the spare entries of a one-stack table allow no more. It lost W 0.090 beats per cycle against the 0.10 bound on its seed, and 0.002 to 0.074 on seeds 2 to 4 (not in the list).
    * - The PCs of a stack can issue their first REFpbs together after reset.
-     - In the small build at seed 405, PCs 0 to 5 issued their first REFpb in one cycle and PCs 6 to 10 and 11 to 15 16 and 32 cycles later, despite the pace pulse of each PC being offset by three cycles. The specification allows it, but the stagger is weaker than the pulses suggest.
+     - In the small build at seed 405, PCs 0 to 5 issued their first REFpb in one cycle, PCs 6 to 10 followed 16 cycles later and PCs 11 to 15 32 cycles later, despite the pace pulse of each PC being offset by three cycles. The specification allows it, but the stagger is weaker than the pulses suggest.
    * - Some checks of the edge tests where requests meet rest on repeated runs.
      - end_edges finds the swap edge from TABLE reads in runs that replay one stimulus, so the TABLE read edge is checked only against the busy clear and INT_STATUS. reset_apb_edges cannot tell a lost EXTENT write from a reset one, because both read 0, and locked_phy_edge does not check that a new TIM value is used from edge n + 2.
    * - CI takes 76.4 minutes on two cores, over the half hour it aims at.
