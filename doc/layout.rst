@@ -334,11 +334,21 @@ Each unit is laid out at the size of the build named in the table.
      - +47.6
      - 0
      - 0
+   * - ``hbc_regs_control``
+     - 7,388
+     - 0
+     - 938
+     - +740.6
+     - +84.2
+     - +1,170.2
+     - +37.5
+     - 0
+     - 0
 
 The refresh tick generator was laid out again on the RTL of commit fdb9672, in the build folder
 that ``make pnr-report`` reads. Its first layout, of 334 cells, was made on an earlier RTL of the
-unit. The register decode and APB sub-blocks were laid out on the RTL of commit de4d7d0 in 2 and
-3 minutes. The decode is combinational, so its hold figures are those of
+unit. The register decode, APB and control sub-blocks were laid out on the RTL of commit de4d7d0 in 2, 3
+and 13 minutes. The decode is combinational, so its hold figures are those of
 the port delays alone.
 
 The PC scheduler was laid out again on the RTL of commit 014edea, which is the scheduler RTL as it
