@@ -7,7 +7,7 @@ JOBS        ?= $(shell nproc)
 COVERAGE    ?= 1
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth-pc synth pnr pnr-all pnr-report gate model clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth-pc synth pnr pnr-clean pnr-all pnr-report gate model clean
 
 all: lint test elab
 
@@ -65,6 +65,9 @@ PNR_FLOW  = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 
 pnr:
 	$(PNR_FLOW) finish
+
+pnr-clean:
+	$(PNR_FLOW) clean_all
 
 pnr-report:
 	python3 syn/pnr_report.py $(BUILD_DIR)/pnr

@@ -27,8 +27,12 @@ Running
      - the same for another unit or build
    * - ``make pnr UNIT=addr_map PARAMS="MIGRATION 1 HAS_DATA 1" FLOW_VARIANT=migrate``
      - a parameter variant, kept apart from the default run by its flow variant
+   * - ``make pnr-clean UNIT=regs_regions``
+     - removes one layout's results, logs and reports, so that a run with other settings starts
+       from synthesis (the flow otherwise keeps every step whose inputs have not changed)
    * - ``make pnr-all``
-     - every layout of ``syn/pnr/units.txt`` one after another, then ``make pnr-report``
+     - every layout of ``syn/pnr/units.txt`` one after another from a clean start, then
+       ``make pnr-report``
    * - ``make pnr-report``
      - one line per layout of ``syn/pnr/units.txt`` and per other run found, failing on any layout
        or report that is missing
@@ -418,8 +422,14 @@ The other units have not reached a finished layout:
        ``syn/synth_unit.sh`` maps it to 35,600 in the small build, so the router would be laid out
        at the small build's 16 PCs. The drain (38,075 cells) takes the 512-bit read data of every
        lane of both stacks, 11,130 ports, so it needs the pin settings above.
-   * - sub-blocks of ``hbc_regs``
-     - not started. The register block is laid out by its sub-blocks (below).
+   * - ``hbc_regs_regions``
+     - with the pin settings above (RTL of commit 0a3362b) every check was met but two metal
+       spacing violations on M5 between the clock pin and the ``decode_q`` pins beside it (8,383
+       cells, 933 um², setup +667.7 ps WC and +1,079.0 ps BC, hold +103.1 ps WC and +47.0 ps BC,
+       22 minutes). It is to be run with ``CLOCK_PIN_KEEPOUT=1``, as ``syn/pnr/units.txt`` now
+       gives it.
+   * - ``hbc_regs_isolation``, ``hbc_regs_tables``
+     - not started.
 
 
 The register block maps to 71,048 cells in the large build and 56,797 in the small one, because

@@ -9,7 +9,8 @@ while read -r unit variant args; do
   [[ -z "$unit" || "$unit" == \#* ]] && continue
   args=${args//PINS/$pins}
   echo "pnr-all: $unit/$variant"
-  eval "make -C \"$root\" pnr NUM_CORES=$cores $args" >"$root/build/pnr_${unit}_${variant}.log" 2>&1 ||
+  eval "make -C \"$root\" pnr-clean $args" >"$root/build/pnr_${unit}_${variant}.log" 2>&1
+  eval "make -C \"$root\" pnr NUM_CORES=$cores $args" >>"$root/build/pnr_${unit}_${variant}.log" 2>&1 ||
     echo "pnr-all: $unit/$variant failed, see build/pnr_${unit}_${variant}.log"
 done <"$root/syn/pnr/units.txt"
 
