@@ -81,8 +81,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - In the small build at seed 405, PCs 0 to 5 issued their first REFpb in one cycle, PCs 6 to 10 followed 16 cycles later and PCs 11 to 15 32 cycles later, despite the pace pulse of each PC being offset by three cycles. The specification allows it, but the stagger is weaker than the pulses suggest.
    * - Some checks of the edge tests where requests meet rest on repeated runs.
      - end_edges finds the swap edge from TABLE reads in runs that replay one stimulus, so the TABLE read edge is checked only against the busy clear and INT_STATUS. reset_apb_edges cannot tell a lost EXTENT write from a reset one, because both read 0, and locked_phy_edge does not check that a new TIM value is used from edge n + 2.
-   * - CI takes 76.4 minutes on two cores, over the half hour it aims at.
-     - make test is 36.1 minutes of it, with the large-build top-level benches the longest (16.8 minutes), then mutants (18.7 minutes, in which the three proofs of the restored rows take 161, 193 and 176 s of job time) and formal (17.2 minutes, 8.8 of them the progress task). The run had its two cores to itself, but a layout and ``make gate`` ran on the other six, so memory bandwidth was shared; the previous run, beside one layout, took 56.5 minutes.
+   * - CI takes 77.4 minutes on two cores, over the half hour it aims at.
+     - make test is 48.1 minutes of it, with the large-build top-level benches the longest (22.6 minutes) and the large migration benches next (13.2 minutes), then mutants (17.1 minutes) and formal (7.8 minutes). The run had its two cores to itself, but a layout, ``make synth`` and ``make gate`` ran on the other six, so memory bandwidth was shared. make test grew by 23 tests since the run before (76.4 minutes).
    * - The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads.
      - Larger models did not finish in five minutes. ``model/README.md`` lists what each leaves out.
    * - In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch.

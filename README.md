@@ -97,10 +97,10 @@ counted.
 | host bandwidth lost while that migration runs | 10% of one port or less | R 0.004 beats per cycle summed over the four ports (0.1%), W none (-0.006, within run-to-run noise); small build R 0.039 (3.8%) and W 0.090 (9.9%) summed over its two ports | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
 | PC scheduler with refresh slice, cells | under 6,000 | 10,074 (missed, listed) | `make synth-pc` |
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +774.5 ps | `make synth-pc` |
-| line and branch coverage of `rtl/` | 90% or more | 547 of 549 line points (99.6%), 732 of 736 branch points (99.5%) | `make coverage` |
+| line and branch coverage of `rtl/` | 90% or more | 556 of 558 line points (99.6%), 735 of 738 branch points (99.6%) | `make coverage` |
 | cover points hit, none counted in reset | every one | 58 of 58 in the test plan, from the data of the CI run below | `make coverage` |
-| formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 1,030 s on 2 cores in the CI run below | `make formal` |
-| mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 1,124 s on 2 cores in the CI run below | `make mutants` |
+| formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 467 s on 2 cores in the CI run below | `make formal` |
+| mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 1,028 s on 2 cores in the CI run below | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 869 cells, 103 um², setup +758 ps WC and +1,167 ps BC, hold +59 ps WC and +27 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps | `make pnr UNIT=ingress_rd` |
 | ingress write path, laid out | as above | 55,165 cells, 7,271 um², setup +484 ps WC and +1,119 ps BC, hold +81 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=ingress_wr` with the pin settings of `doc/layout.rst` |
@@ -114,7 +114,7 @@ counted.
 | full large build, cells summed over units | none | 1,955,803 (the ingress 98,994 per port, the PC scheduler 10,945 per PC in this flow's mapping, the register block 71,048) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +681.4 ps (stack router) | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since 30 tests were added | `bash .ci/run` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 76.4 minutes on 2026-12-20 at commit e126dc7 (370 passed, 0 failed, 2 known failures run), of which make test 36.1 minutes, formal 1,030 s and mutants 1,124 s | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 77.4 minutes on 2026-12-20 at commit f5013e9 (393 passed, 0 failed, 3 known failures run), of which make test 48.1 minutes, formal 467 s and mutants 1,028 s | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
@@ -122,7 +122,7 @@ count differs from that of `make synth-pc`, which uses the flow's own synthesis 
 against the target. It was run on commit 5835bd3, whose RTL is the current one, in 936 s with two jobs. Paths between units are covered by the 20% input and output
 delay budget at every unit boundary. The top level adds no logic between units except the OR of the
 four ingress isolation busy flags into the register block. The perf and migration figures are printed in
-`build/test_logs/top_large.log` and `top_mig_large.log`. The two-core CI run had its two cores to itself, while layouts ran on the other six.
+`build/test_logs/top_large.log` and `top_mig_large.log`. The two-core CI run had its two cores to itself, while layouts, `make synth` and `make gate` ran on the other six.
 
 ## Known issues
 
@@ -134,5 +134,5 @@ Every missed target, listed failing test and open weakness is given with its rea
   half load, 34% at 0.4 load and 16% at 0.7 load, against 15% (`make test`),
 - the small build sustains R 0.622 to 0.660 and W 0.311 to 0.329 beats per cycle per port against
   0.9 and 0.45 (`make test`),
-- CI takes 76.4 minutes on two cores against the half hour it aims at,
+- CI takes 77.4 minutes on two cores against the half hour it aims at,
 - not every unit has a finished layout yet, so release 1.0 is not declared (`make pnr-report`).
