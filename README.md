@@ -74,7 +74,7 @@ and ccache, fails if Verilator, slang, Yosys, SymbiYosys or their solvers are mi
 | `make mutants` | 34 deliberate one-line RTL faults (30 drawn, 4 put back from an earlier draw), each applied to a copy of `rtl/` and run against one named test or proved equivalent |
 | `make synth-pc` | one PC scheduler with its refresh slice, large build, synthesized for ASAP7 and timed at 400 MHz |
 | `make synth` | the full large build synthesized for ASAP7 and timed at 400 MHz |
-| `make pnr UNIT=<unit>` | one unit through the OpenROAD flow on ASAP7 at 400 MHz, WC and BC corners (`make pnr-report` summarizes every layout) |
+| `make pnr UNIT=<unit>` | one unit through the OpenROAD flow on ASAP7 at 400 MHz, WC and BC corners; `make pnr-all` runs every layout of `syn/pnr/units.txt` with its settings, and `make pnr-report` gives a row for each of them, failing on any that is missing or misses a check |
 | `make gate` | synthesizes the small build, checks its cell models against the platform's, checks from X in Icarus that it leaves reset with every control output known, then runs one top-level test on the netlist in Verilator |
 | `make model` | the Murphi models of the migration protocol (installs `rumur`) |
 
