@@ -269,13 +269,13 @@ Each unit is laid out at the size of the build named in the table.
      - 0
      - 0
    * - ``hbc_pc_sched``
-     - 11,735
+     - 11,536
      - 0
-     - 1,683
-     - +404.3
-     - +79.5
-     - +1,302.0
-     - +37.0
+     - 1,656
+     - +330.3
+     - +62.1
+     - +1,230.4
+     - +32.3
      - 0
      - 0
    * - ``hbc_rebalancer``
@@ -355,9 +355,12 @@ unit. The register decode, APB and control sub-blocks were laid out on the RTL o
 and 13 minutes. The decode is combinational, so its hold figures are those of
 the port delays alone.
 
-The PC scheduler was laid out again on the RTL of commit 014edea, which is the scheduler RTL as it
-stands, with the aged PRE freed from the bank-group ACT spacings (review row 30). Its worst setup
-path at the slow corner runs from the ``sched_timing`` input to the enable of a clock gate of a
+The PC scheduler was laid out again on the RTL of commit 3ce1233, which is the scheduler RTL as it
+stands, with tRCD ended by the newest ACT of each bank (review rows 31 and 32). That run took 41
+minutes with 4 threads. The figures of the rest of this paragraph are those of the run before it, on
+the RTL of commit 014edea, with the aged PRE freed from the bank-group ACT spacings (review row 30),
+which had 11,735 cells, 1,683 um², setup +404.3 ps WC and +1,302.0 ps BC and hold +79.5 ps WC and
++37.0 ps BC. Its worst setup path at the slow corner runs from the ``sched_timing`` input to the enable of a clock gate of a
 refresh counter (the gate's setup check), and its tightest hold is at the fast corner (+37.0 ps).
 CTS built a gated tree under each of the 32 gates. The layout took 52 minutes with 4 threads,
 beside a two-core CI run and ``make gate``. The layout on commit 990f4a2, before that change, had
