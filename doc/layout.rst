@@ -348,11 +348,23 @@ Each unit is laid out at the size of the build named in the table.
      - +37.5
      - 0
      - 0
+   * - ``hbc_regs_regions``
+     - 8,381
+     - 0
+     - 932
+     - +690.9
+     - +103.7
+     - +1,090.0
+     - +47.0
+     - 0
+     - 0
 
 The refresh tick generator was laid out again on the RTL of commit fdb9672, in the build folder
 that ``make pnr-report`` reads. Its first layout, of 334 cells, was made on an earlier RTL of the
 unit. The register decode, APB and control sub-blocks were laid out on the RTL of commit de4d7d0 in 2, 3
-and 13 minutes. The decode is combinational, so its hold figures are those of
+and 13 minutes. The regions sub-block's first run, at the pin settings above without the clock-pin
+keep-out, left two metal spacing violations on M5 between the clock pin and the ``decode_q`` pins
+beside it. With ``CLOCK_PIN_KEEPOUT=1`` (RTL of commit e41d9f7) it met every check in 11 minutes. The decode is combinational, so its hold figures are those of
 the port delays alone.
 
 The PC scheduler was laid out again on the RTL of commit 3ce1233, which is the scheduler RTL as it
@@ -425,12 +437,6 @@ The other units have not reached a finished layout:
        ``syn/synth_unit.sh`` maps it to 35,600 in the small build, so the router would be laid out
        at the small build's 16 PCs. The drain (38,075 cells) takes the 512-bit read data of every
        lane of both stacks, 11,130 ports, so it needs the pin settings above.
-   * - ``hbc_regs_regions``
-     - with the pin settings above (RTL of commit 0a3362b) every check was met but two metal
-       spacing violations on M5 between the clock pin and the ``decode_q`` pins beside it (8,383
-       cells, 933 um², setup +667.7 ps WC and +1,079.0 ps BC, hold +103.1 ps WC and +47.0 ps BC,
-       22 minutes). It is to be run with ``CLOCK_PIN_KEEPOUT=1``, as ``syn/pnr/units.txt`` now
-       gives it.
    * - ``hbc_regs_isolation``, ``hbc_regs_tables``
      - not started.
 
