@@ -256,7 +256,7 @@ device granules that the build lacks are unmapped.
    * - 0x188
      - SCHED_CTRL
      - RW, locked
-     - [4:0] write high watermark (8 large, 4 small), [12:8] write low watermark (2 large, 1 small), [25:16] age cap in cycles (256)
+     - [4:0] write high watermark (8 large, 4 small), [12:8] write low watermark (2 large, 1 small), [25:16] age cap in cycles (256), [31] idle row close (0)
    * - 0x200
      - THERM_CTRL
      - RW
@@ -833,6 +833,10 @@ below REF_TREFI / 2 (rounded down). At the reset values F is 81 cycles, set by t
 140, against a hot period of 780. Values that only just meet this leave few cycles for column
 commands, because a forced refresh then follows every tick and takes most of the period.
 
+An idle PRE (Scheduling parameters) is not a refresh command. It leaves the refresh pointer where
+it is and changes none of the rules above, and a bank that it closed takes its REFpb later with no
+PRE of its own.
+
 PREA and REFab of a forced refresh ignore the pace. Where the tick period is below 8 x tRFCpb, two
 timers cannot serve 16 REFpbs per tick, and the forced REFab keeps every bank inside its
 postponement limit.
@@ -878,6 +882,26 @@ the queue state of the cycle before, so a request whose row has just opened or w
 become ready can be passed over for a cycle. Beyond same-line order, the preference for column
 commands and the precharge rule, the order is free, including that of an older miss and a younger
 hit of another bank.
+
+Idle row close is set by SCHED_CTRL bit 31. With the bit clear (the reset value), a PC leaves a row open until a request of its own
+or a refresh needs the bank closed. With the bit set, the PC also precharges a bank that it has no
+use for, so that the next request to that bank does not wait for a PRE of its own. A bank is idle
+for this when no request to it is queued in the PC and none is in its handshake at the PC queue.
+The PC examines one bank per cycle and issues a PRE to it when it is open and idle, its timing
+allows a PRE, and no other row command takes the row bus in that cycle. Refresh commands and the
+queue's own PRE and ACT go first. An idle PRE is decided again in every cycle and is dropped when
+it loses the row bus or its bank stops being idle, so it never waits. No idle PRE is issued during
+a forced refresh or the reset recovery of the PC, or while the stack's ``hbm_phy_ready`` is low.
+The bit acts whatever the value of CTRL bit 0, so a run with refresh off keeps the page policy of
+the run with refresh on. The wait from the moment a bank turns idle to its PRE is not bounded, and
+a bank may stay open.
+
+An idle PRE is never decided in the cycle of the handshake of a request to its bank, or while such
+a request is queued, so it never closes a row that a queued request targets. A request whose
+handshake comes in the cycle after the decision meets the PRE on the row command bus in that cycle
+and takes an ACT. A request whose handshake comes in the cycle of the decision or earlier stops
+the PRE and finds its row as the queue left it. SCHED_CTRL is a locked register, so the bit changes only
+while every ``hbm_phy_ready`` is low, and the PCs use it from edge n + 2 like a new TIM value.
 
 The age cap is internal. The cycle in which a request enters its PC queue is not seen at the ports,
 and we give no bound in cycles on the wait of a queued request, because an aged request still waits
