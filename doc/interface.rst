@@ -883,8 +883,8 @@ become ready can be passed over for a cycle. Beyond same-line order, the prefere
 commands and the precharge rule, the order is free, including that of an older miss and a younger
 hit of another bank.
 
-Idle row close is set by SCHED_CTRL bit 31. With the bit clear (the reset value), a PC leaves a row open until a request of its own
-or a refresh needs the bank closed. With the bit set, the PC also precharges a bank that it has no
+Idle row close is set by SCHED_CTRL bit 31. With the bit clear (the reset value), a PC leaves a
+row open until a request of its own or a refresh needs the bank closed. With the bit set, the PC also precharges a bank that it has no
 use for, so that the next request to that bank does not wait for a PRE of its own. A bank is idle
 for this when no request to it is queued in the PC and none is in its handshake at the PC queue.
 The PC examines one bank per cycle and issues a PRE to it when it is open and idle, its timing
@@ -893,8 +893,10 @@ queue's own PRE and ACT go first. An idle PRE is decided again in every cycle an
 it loses the row bus or its bank stops being idle, so it never waits. No idle PRE is issued during
 a forced refresh or the reset recovery of the PC, or while the stack's ``hbm_phy_ready`` is low.
 The bit acts whatever the value of CTRL bit 0, so a run with refresh off keeps the page policy of
-the run with refresh on. The wait from the moment a bank turns idle to its PRE is not bounded, and
-a bank may stay open.
+the run with refresh on. The row bus and refresh go first, so the wait from the moment a bank turns
+idle to its PRE has no bound in general. With CTRL bit 0 clear, ``hbm_phy_ready`` high and no
+request queued in the PC, an open bank is precharged no later than 20 cycles after the first cycle
+in which its timing would allow a PRE on the row command bus.
 
 An idle PRE is never decided in the cycle of the handshake of a request to its bank, or while such
 a request is queued, so it never closes a row that a queued request targets. A request whose
