@@ -8,5 +8,6 @@ package hbc_cfg_pkg;
   localparam int unsigned DEV_GRAN_W = 2;
   localparam int unsigned NUM_BANKS = 4;
   localparam int unsigned BG_W = 1;
+  localparam bit IDLE_CLOSE = 1'b1;
 
 endpackage

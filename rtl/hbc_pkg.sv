@@ -12,6 +12,7 @@ package hbc_pkg;
   localparam int unsigned STACK_W = 1;
   localparam int unsigned PC_W = $clog2(PCS_PER_STACK);
   localparam int unsigned QIDX_W = $clog2(QUEUE_DEPTH);
+  localparam bit IDLE_CLOSE = hbc_cfg_pkg::IDLE_CLOSE;
 
   // HOST SIDE
   localparam int unsigned AXI_ADDR_W = 34;
@@ -210,6 +211,7 @@ package hbc_pkg;
   } hbc_refresh_cfg_t;
 
   typedef struct packed {
+    logic       idle_close;
     logic [4:0] write_high;
     logic [4:0] write_low;
     logic [9:0] age_cap;

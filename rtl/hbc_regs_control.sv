@@ -73,6 +73,7 @@ module hbc_regs_control
   logic [4:0] write_high_q;
   logic [4:0] write_low_q;
   logic [9:0] age_cap_q;
+  logic idle_close_q;
   logic [7:0] hot_threshold_q;
   logic [7:0] hysteresis_q;
   logic [6:0] step_q;
@@ -129,7 +130,9 @@ module hbc_regs_control
       REG_TIM:            read_value = 32'(timing_q[decode.tim]);
       REG_REF_TREFI:      read_value = 32'(trefi_q);
       REG_REF_LIMITS:     read_value = {20'd0, pullin_limit_q, 4'd0, postpone_limit_q};
-      REG_SCHED_CTRL:     read_value = {6'd0, age_cap_q, 3'd0, write_low_q, 3'd0, write_high_q};
+      REG_SCHED_CTRL: begin
+        read_value = {idle_close_q, 5'd0, age_cap_q, 3'd0, write_low_q, 3'd0, write_high_q};
+      end
       REG_THERM_CTRL:     read_value = {16'd0, hysteresis_q, hot_threshold_q};
       REG_REBAL_CTRL:     read_value = {17'd0, floor_share_q, 1'b0, step_q};
       REG_REBAL_INTERVAL: read_value = 32'(interval_q);
@@ -220,6 +223,19 @@ module hbc_regs_control
         default:            ;
       endcase
     end
+  end
+
+  // A build without idle close keeps the bit at 0, so it reads 0 and ignores writes.
+  if (IDLE_CLOSE) begin : g_idle_close
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        idle_close_q <= 1'b0;
+      end else if (write_accept && (decode_q.sel == REG_SCHED_CTRL)) begin
+        idle_close_q <= apb_pwdata[31];
+      end
+    end
+  end else begin : g_no_idle_close
+    assign idle_close_q = 1'b0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -341,6 +357,7 @@ module hbc_regs_control
       };
 
   assign cfg_sched = hbc_sched_cfg_t'{
+          idle_close: idle_close_q,
           write_high: write_high_q,
           write_low: write_low_q,
           age_cap: age_cap_q

@@ -11,6 +11,7 @@ constexpr int kNumStacks = 1;
 constexpr int kPcsPerStack = 16;
 constexpr int kQueueDepth = 8;
 constexpr int kDevGranW = 5;
+constexpr bool kIdleClose = true;
 constexpr const char* kBuildName = "small";
 #else
 constexpr int kNumPorts = 4;
@@ -18,6 +19,7 @@ constexpr int kNumStacks = 2;
 constexpr int kPcsPerStack = 32;
 constexpr int kQueueDepth = 16;
 constexpr int kDevGranW = 7;
+constexpr bool kIdleClose = true;
 constexpr const char* kBuildName = "large";
 #endif
 

@@ -231,7 +231,7 @@ module hbc_regs_tb
       4'd0,
       cfg_refresh.trefi
     };
-    probe_sched = {6'd0, cfg_sched.age_cap, 3'd0, cfg_sched.write_low, 3'd0, cfg_sched.write_high};
+    probe_sched = {cfg_sched.idle_close, 5'd0, cfg_sched.age_cap, 3'd0, cfg_sched.write_low, 3'd0, cfg_sched.write_high};
     probe_therm = {16'd0, cfg_rebal.hysteresis, cfg_rebal.hot_threshold};
     probe_rebal = {15'd0, cfg_rebal.auto_enable, 1'b0, cfg_rebal.floor_share, 1'b0, cfg_rebal.step};
     probe_interval = cfg_rebal.interval;

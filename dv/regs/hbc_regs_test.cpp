@@ -19,9 +19,11 @@ extern "C" {
 #ifdef HBC_BUILD_SMALL
 static const unsigned kPorts = 2, kStacks = 1, kPcs = 16, kQueueDepth = 8;
 static const unsigned kDevGranW = 5, kPortW = 1, kPcW = 4;
+static const bool kIdleClose = true;
 #else
 static const unsigned kPorts = 4, kStacks = 2, kPcs = 32, kQueueDepth = 16;
 static const unsigned kDevGranW = 7, kPortW = 2, kPcW = 5;
+static const bool kIdleClose = true;
 #endif
 static const unsigned kRegions = 8, kEntries = 64, kHostGranules = 64, kSlots = 128;
 static const unsigned kDevGranules = 1u << kDevGranW;
@@ -226,7 +228,7 @@ static void build_map() {
   add("REF_TREFI", 0x180, HBC_REF_TREFI, RWL, 1560, HBC_REF_TREFI_RESET, 0xFFFF);
   add("REF_LIMITS", 0x184, HBC_REF_LIMITS, RWL, 0x808, HBC_REF_LIMITS_RESET, 0x0F0F);
   add("SCHED_CTRL", 0x188, HBC_SCHED_CTRL, RWL, (kQueueDepth / 2) | ((kQueueDepth / 8) << 8) | (256u << 16),
-      HBC_SCHED_CTRL_RESET, 0x03FF1F1F);
+      HBC_SCHED_CTRL_RESET, 0x03FF1F1Fu | (kIdleClose ? 0x80000000u : 0u));
   add("THERM_CTRL", 0x200, HBC_THERM_CTRL, RW, 192 | (16 << 8), HBC_THERM_CTRL_RESET, 0xFFFF);
   add("REBAL_CTRL", 0x204, HBC_REBAL_CTRL, RW, 4 | (16 << 8), HBC_REBAL_CTRL_RESET, 0x7F7F);
   add("REBAL_INTERVAL", 0x208, HBC_REBAL_INTERVAL, RW, 4096, HBC_REBAL_INTERVAL_RESET, 0xFFFFFF);
@@ -326,6 +328,7 @@ static void test_header() {
       {"SCHED_CTRL.write_high", HBC_SCHED_CTRL_WRITE_HIGH_SHIFT, HBC_SCHED_CTRL_WRITE_HIGH_MASK, 0, 5},
       {"SCHED_CTRL.write_low", HBC_SCHED_CTRL_WRITE_LOW_SHIFT, HBC_SCHED_CTRL_WRITE_LOW_MASK, 8, 5},
       {"SCHED_CTRL.age_cap", HBC_SCHED_CTRL_AGE_CAP_SHIFT, HBC_SCHED_CTRL_AGE_CAP_MASK, 16, 10},
+      {"SCHED_CTRL.idle_close", HBC_SCHED_CTRL_IDLE_CLOSE_SHIFT, HBC_SCHED_CTRL_IDLE_CLOSE_MASK, 31, 1},
       {"THERM_CTRL.threshold", HBC_THERM_CTRL_THRESHOLD_SHIFT, HBC_THERM_CTRL_THRESHOLD_MASK, 0, 8},
       {"THERM_CTRL.hysteresis", HBC_THERM_CTRL_HYSTERESIS_SHIFT, HBC_THERM_CTRL_HYSTERESIS_MASK, 8, 8},
       {"REBAL_CTRL.step", HBC_REBAL_CTRL_STEP_SHIFT, HBC_REBAL_CTRL_STEP_MASK, 0, 7},

@@ -51,6 +51,7 @@ struct SchedConfig {
   int write_high, write_low, age_cap;
   bool ref_enable;
   int postpone_limit, pullin_limit;
+  bool idle_close = false;  // SCHED_CTRL bit 31
 };
 
 // Pairs of a row command and a queued request that the order rules compared.
@@ -488,6 +489,7 @@ class Env {
     top_->sched_write_high = c.write_high;
     top_->sched_write_low = c.write_low;
     top_->sched_age_cap = c.age_cap;
+    top_->sched_idle_close = c.idle_close;
     top_->ref_enable = c.ref_enable;
     top_->ref_trefi = trefi;
     top_->ref_postpone_limit = c.postpone_limit;

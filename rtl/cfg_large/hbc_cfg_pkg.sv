@@ -8,5 +8,6 @@ package hbc_cfg_pkg;
   localparam int unsigned DEV_GRAN_W    = 7;  // 128 device granules of 256 MB
   localparam int unsigned NUM_BANKS     = 16;  // per PC
   localparam int unsigned BG_W          = 2;   // 4 bank groups
+  localparam bit          IDLE_CLOSE    = 1'b1;  // idle row close logic built in
 
 endpackage

@@ -134,6 +134,9 @@
 #define HBC_SCHED_CTRL_WRITE_LOW_MASK   0x00001F00u
 #define HBC_SCHED_CTRL_AGE_CAP_SHIFT    16u
 #define HBC_SCHED_CTRL_AGE_CAP_MASK     0x03FF0000u
+/* Reads 0 and ignores writes in a build without idle row close. */
+#define HBC_SCHED_CTRL_IDLE_CLOSE_SHIFT 31u
+#define HBC_SCHED_CTRL_IDLE_CLOSE_MASK  0x80000000u
 /* An entry is aged between H + 2 and 2H + 1 cycles after enqueue, H = max(age cap / 2, 1). */
 #define HBC_SCHED_AGE_HALF(cap)         (((cap) / 2u) > 0u ? ((cap) / 2u) : 1u)
 #define HBC_SCHED_AGED_MIN(cap)         (HBC_SCHED_AGE_HALF(cap) + 2u)
