@@ -215,7 +215,7 @@ module hbc_pc_sched
   end
 
   // A request arriving in this cycle or waiting in the enqueue register already keeps its bank
-  // from a refresh.
+  // from a refresh and from an idle PRE.
   assign scan_busy = ((entry_valid_q & scan_bank_match) != '0)
                   || (enq_valid_q && (enq_req_q.bank == scan_bank))
                   || (enq_valid && (enq_req.bank == scan_bank));
@@ -607,6 +607,33 @@ module hbc_pc_sched
   assign pick_act = queue_row && !pick_pre;
   assign act_issue = pick & {DEPTH{pick_act}};
 
+  // IDLE ROW CLOSE
+  // The bank under the refresh scan is precharged when nothing queued or arriving needs it and the
+  // row bus is otherwise free. The request is made afresh every cycle and never reaches the
+  // refresh slice, so it cannot hold the scan, end a run or move the pointer.
+  // The field passes one register, so a new value acts from the same edge as a new TIM value.
+  logic idle_close_q;
+  logic idle_want;
+  logic idle_take;
+
+  if (IDLE_CLOSE) begin : g_idle_close
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        idle_close_q <= 1'b0;
+      end else begin
+        idle_close_q <= cfg_sched.idle_close;
+      end
+    end
+
+    assign idle_want = idle_close_q && phy_ready && !ref_block && bank_open[scan_bank]
+                    && bank_row_ready[scan_bank] && !scan_busy;
+    assign idle_take = idle_want && !ref_take && !queue_row;
+  end else begin : g_no_idle_close
+    assign idle_close_q = 1'b0;
+    assign idle_want    = 1'b0;
+    assign idle_take    = 1'b0;
+  end
+
   // COMMAND REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -622,9 +649,12 @@ module hbc_pc_sched
       evt_refab   <= 1'b0;
     end else begin
       pick_q      <= pick & {DEPTH{col_go || queue_row}};
-      row_valid_q <= ref_take || queue_row;
+      row_valid_q <= ref_take || queue_row || idle_take;
       if (ref_take) begin
         row_op_q   <= ref_op;
+        row_bank_q <= scan_bank;
+      end else if (IDLE_CLOSE && !queue_row) begin
+        row_op_q   <= ROW_PRE;
         row_bank_q <= scan_bank;
       end else begin
         row_op_q   <= pick_pre ? ROW_PRE : ROW_ACT;
