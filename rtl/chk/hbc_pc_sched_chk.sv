@@ -9,8 +9,11 @@ module hbc_pc_sched_chk
     input logic                                          clk,
     input logic                                          rst_n,
     input logic                                          phy_ready,
+    input hbc_sched_cfg_t                                cfg_sched,
     input logic                                          enq_valid,
+    input hbc_pc_req_t                                   enq_req,
     input logic                                          enq_valid_q,
+    input hbc_pc_req_t                                   enq_req_q,
     input logic                                          credit,
     input logic                                          rd_grant,
     input logic                                          wr_grant,
@@ -31,6 +34,13 @@ module hbc_pc_sched_chk
     input logic             [    DEPTH-1:0]              pick,
     input logic             [    DEPTH-1:0]              pick_req,
     input logic                                          ref_block,
+    input logic                                          ref_valid,
+    input logic                                          ref_issue,
+    input logic                                          ref_take,
+    input logic                                          queue_row,
+    input logic                                          idle_take,
+    input logic             [   BANK_W-1:0]              scan_bank,
+    input logic             [   BANK_W-1:0]              pointer_q,
     input logic             [    DEPTH-1:0][  DEPTH-1:0] age_older,
     input logic             [NUM_BANKS-1:0]              bank_rcd_q,
     input logic             [          3:0][SPACE_W-1:0] act_age_q,
@@ -191,6 +201,65 @@ module hbc_pc_sched_chk
   a_recovery_prea_first :
   assert property (@(posedge clk) disable iff (!rst_n)
     !recover_q || (!col_cmd.valid && (!row_cmd.valid || (row_cmd.op == ROW_PREA))));
+
+  // IDLE ROW CLOSE
+  // The decision is checked against the checker's own copy of the field and its own bank
+  // compares, and the command register one cycle later.
+  logic              idle_field_q;
+  logic              idle_pre_q;
+  logic [BANK_W-1:0] idle_bank_q;
+  logic [BANK_W-1:0] pointer_last_q;
+  logic              idle_bank_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_field_q   <= 1'b0;
+      idle_pre_q     <= 1'b0;
+      idle_bank_q    <= '0;
+      pointer_last_q <= '0;
+    end else begin
+      idle_field_q   <= cfg_sched.idle_close;
+      idle_pre_q     <= idle_take;
+      idle_bank_q    <= scan_bank;
+      pointer_last_q <= pointer_q;
+    end
+  end
+
+  always_comb begin
+    idle_bank_busy = (enq_valid && (enq_req.bank == scan_bank))
+                  || (enq_valid_q && (enq_req_q.bank == scan_bank));
+    for (int i = 0; i < DEPTH; i++) begin
+      idle_bank_busy = idle_bank_busy || (entry_valid_q[i] && (entry_q[i].bank == scan_bank));
+    end
+  end
+
+  a_idle_field_on :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle_take || (IDLE_CLOSE && idle_field_q));
+
+  a_idle_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle_take || (phy_ready && !ref_block));
+
+  a_idle_bank_unused :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle_take || !idle_bank_busy);
+
+  a_idle_row_bus_last :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle_take || (!ref_take && !queue_row));
+
+  // With nothing requested the refresh slice neither holds its scan nor ends its run.
+  a_idle_no_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle_take || (!ref_valid && !ref_issue));
+
+  a_idle_on_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !idle_pre_q || (row_cmd.valid && (row_cmd.op == ROW_PRE) && (row_cmd.bank == idle_bank_q)
+                    && (col_cmd.valid || (pick_q == '0))));
+
+  a_idle_pointer_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !idle_pre_q || (pointer_q == pointer_last_q));
+
+  a_idle_scan_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !idle_pre_q || (scan_bank == idle_bank_q + 1'b1));
 
   // tRCD PENDING BITS
   // A pending bit always has the ACT that clears it in the history, marked as the newest of its
@@ -441,5 +510,6 @@ bind hbc_pc_sched hbc_pc_sched_chk chk (
     .act_bank_q(u_timing.act_bank_q),
     .act_newest_q(u_timing.act_newest_q),
     .rcd_clear(sched_timing.rcd_clear),
-    .recover_q(u_refresh.recover_q)
+    .recover_q(u_refresh.recover_q),
+    .pointer_q(u_refresh.pointer_q)
 );

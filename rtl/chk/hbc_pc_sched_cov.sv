@@ -7,33 +7,47 @@ module hbc_pc_sched_cov
     localparam int unsigned CMP_W   = OWED_W + 1,
     localparam int unsigned WATER_W = 6
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input hbc_sched_cfg_t                 cfg_sched,
-    input logic                           pool_near_full,
-    input logic                           wr_cand,
-    input hbc_row_cmd_t                   row_cmd,
-    input hbc_col_cmd_t                   col_cmd,
-    input logic                           evt_refab,
-    input logic           [    DEPTH-1:0] entry_valid_q,
-    input logic                           enq_fire,
-    input logic                           enq_open_hit,
-    input logic           [    DEPTH-1:0] enq_row_match,
-    input logic           [    DEPTH-1:0] hit_set,
-    input logic           [NUM_BANKS-1:0] bank_row_ready,
-    input logic           [NUM_BANKS-1:0] bank_kept,
-    input logic                           pre_held,
-    input logic                           mode_write_q,
-    input logic                           s1_any_aged_q,
-    input logic                           s1_rd_live_q,
-    input logic                           aged_write,
-    input logic                           aged_read,
-    input logic           [  WATER_W-1:0] write_level,
-    input logic                           write_stalled,
-    input logic                           to_write,
-    input logic                           to_read,
-    input logic           [   OWED_W-1:0] owed_base_q,
-    input logic           [   OWED_W-1:0] paid_q        [NUM_BANKS]
+    input logic                             clk,
+    input logic                             rst_n,
+    input hbc_sched_cfg_t                   cfg_sched,
+    input hbc_refresh_cfg_t                 cfg_refresh,
+    input logic                             phy_ready,
+    input logic                             enq_valid,
+    input hbc_pc_req_t                      enq_req,
+    input logic                             enq_valid_q,
+    input hbc_pc_req_t                      enq_req_q,
+    input logic             [   BANK_W-1:0] scan_bank,
+    input logic             [    DEPTH-1:0] scan_bank_match,
+    input logic             [NUM_BANKS-1:0] bank_open,
+    input logic                             ref_block,
+    input logic                             ref_take,
+    input logic                             queue_row,
+    input logic                             idle_close_q,
+    input logic                             idle_take,
+    input logic                             pool_near_full,
+    input logic                             wr_cand,
+    input hbc_row_cmd_t                     row_cmd,
+    input hbc_col_cmd_t                     col_cmd,
+    input logic                             evt_refab,
+    input logic             [    DEPTH-1:0] entry_valid_q,
+    input logic                             enq_fire,
+    input logic                             enq_open_hit,
+    input logic             [    DEPTH-1:0] enq_row_match,
+    input logic             [    DEPTH-1:0] hit_set,
+    input logic             [NUM_BANKS-1:0] bank_row_ready,
+    input logic             [NUM_BANKS-1:0] bank_kept,
+    input logic                             pre_held,
+    input logic                             mode_write_q,
+    input logic                             s1_any_aged_q,
+    input logic                             s1_rd_live_q,
+    input logic                             aged_write,
+    input logic                             aged_read,
+    input logic             [  WATER_W-1:0] write_level,
+    input logic                             write_stalled,
+    input logic                             to_write,
+    input logic                             to_read,
+    input logic             [   OWED_W-1:0] owed_base_q,
+    input logic             [   OWED_W-1:0] paid_q         [NUM_BANKS]
 );
 
   // ROW COMMANDS
@@ -99,6 +113,37 @@ module hbc_pc_sched_cov
   cover property (@(posedge clk) disable iff (!rst_n) (bank_row_ready & bank_kept) != '0);
   cov_pre_held :
   cover property (@(posedge clk) disable iff (!rst_n) pre_held);
+
+  // IDLE ROW CLOSE
+  // An idle PRE issued, one with refresh off, one that a request arriving in its cycle stops, and a
+  // request arriving in the cycle in which an idle PRE is on the row bus.
+  logic idle_free_bus;
+  logic idle_bank_queued;
+  logic idle_pre_q;
+
+  assign idle_free_bus = idle_close_q && phy_ready && !ref_block && bank_open[scan_bank]
+                      && bank_row_ready[scan_bank] && !ref_take && !queue_row;
+  assign idle_bank_queued = ((entry_valid_q & scan_bank_match) != '0)
+                         || (enq_valid_q && (enq_req_q.bank == scan_bank));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_pre_q <= 1'b0;
+    end else begin
+      idle_pre_q <= idle_take;
+    end
+  end
+
+  cov_idle_pre :
+  cover property (@(posedge clk) disable iff (!rst_n) idle_take);
+  cov_idle_pre_refresh_off :
+  cover property (@(posedge clk) disable iff (!rst_n) idle_take && !cfg_refresh.enable);
+  cov_idle_pre_arrival_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    idle_free_bus && !idle_bank_queued && enq_valid && (enq_req.bank == scan_bank));
+  cov_idle_pre_then_arrival :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    idle_pre_q && enq_valid && (enq_req.bank == row_cmd.bank));
 
   // AGE CAP
   // While an entry is aged only aged entries are eligible, so this command is an aged one.

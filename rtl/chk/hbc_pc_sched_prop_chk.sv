@@ -357,7 +357,7 @@ module hbc_pc_sched_prop_chk
     end
   end
 
-  assign unused_inputs = ^{credit, cfg_sched.write_high, cfg_sched.write_low};
+  assign unused_inputs = ^{credit, cfg_sched.write_high, cfg_sched.write_low, cfg_sched.idle_close};
 
   // ISSUE CHECKS
   logic issue_known;
