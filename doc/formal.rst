@@ -108,6 +108,10 @@ Each harness leaves every input free except for the rules below.
   The progress task sets the harness parameter ``SHORT_TIMING``, which puts every timing register
   at 1, the age cap at 2 and REF_TREFI at 74 (see the service bound under Properties), and holds
   the PHY ready. The other tasks keep the values above.
+  Idle row close (SCHED_CTRL bit 31) is a free input of the harness, so every scheduler task
+  proves its properties with the field on, off and changing in any cycle. A constant 1 would
+  leave the open-page behaviour of the reset value unproved, and the scheduler registers the field
+  and needs no rule about when it may change, so a free input gives the stronger result.
   Requests use two rows, the four banks, two columns and eight tags. An enqueue needs a free
   credit, and a tag is not reused while its request is queued.
 * Migration. The harness has the engine, the migration map and one port's host read and write maps.
@@ -200,8 +204,8 @@ Properties
        ready, both lane grants given and the recovery PREA issued
    * - ``a_*`` (internal)
      - ``hbc_pc_sched_chk``, ``hbc_refresh_chk``
-     - the queue, credit, pick, age, link, wait, hit-bit and tRCD invariants of the scheduler and
-       the credit, pacing and forced-refresh invariants of the refresh slice
+     - the queue, credit, pick, age, link, wait, hit-bit, tRCD and idle-close invariants of the
+       scheduler and the credit, pacing and forced-refresh invariants of the refresh slice
    * - ``write_held_during_copy``
      - migration
      - no host write to the watched line leaves the map between its copy read and the admission of
@@ -411,7 +415,7 @@ Results
      - covers of the scheduler tasks
      - smtbmc, yices
      - cover, 36
-     - all seven reached by step 34
+     - all ten reached by step 34
      - 35
      - 31
    * - ``formal_sched_ready``
@@ -471,6 +475,11 @@ formal`` on a clone with the RTL and proofs described here, while other builds l
 took 195 s of task time in that run, against 1,081 s for the other ten, which ran 20% to 35% slower
 than in the two-core CI run. They have not been run in CI.
 
+Idle row close was then added to the scheduler harness, and the six scheduler tasks were run
+again with two at a time on a machine shared with other builds. All passed, in 230 s (safety),
+93 s (order), 61 s (internal), 70 s (cover), 78 s (ready) and 47 s (progress). These times come
+from one run outside CI and are not in the table above.
+
 The isolation task uses bitwuzla. With yices, step 13 alone took over four minutes. The scheduler
 tasks use abc bmc3. On an early version of the scheduler harness it took 41 s for step 13 of the
 whole property set, and smtbmc with yices 100 s.
@@ -480,12 +489,15 @@ guards proves nothing about that case. The isolation covers ask for a table chan
 write has waited for a line, and after such a change for a line that leaves and for a line that is
 revoked. The read covers ask for a beat of the watched burst that follows the end of a same-ID
 burst ahead of it, with the marker and with RLAST. The scheduler covers, with the first step
-that reaches each, ask for a pull-in REFpb (6), two column commands within reach of one bank
-group's tCCD_L (14), a request that issues behind an earlier request to its own line (14), an ACT
-that reopens a bank (15), a RD after a WR to its bank group (19), the PREA of a forced refresh
-(21) and a tick that follows a forced REFab after an earlier tick (34). The last is the case that
-``refresh_allowance`` guards, because a bank at the postponement limit then owes one more unless
-the REFab came in time.
+that reaches each in the run with idle close in the harness, ask for a pull-in REFpb (7), an idle
+PRE and a request whose handshake meets an idle PRE on the row bus (13 each), two column commands
+within reach of one bank group's tCCD_L (14), a request that issues behind an earlier request to
+its own line (14), a REFpb to a bank that the refresh slice passed over busy on an earlier lap
+(16), an ACT that reopens a bank (17), a RD after a WR to its bank group (19), the PREA of a forced
+refresh (21) and a tick that follows a forced REFab after an earlier tick (34). The last is the
+case that ``refresh_allowance`` guards, because a bank at the postponement limit then owes one more
+unless the REFab came in time. The two idle-close covers are in the harness
+(``hbc_pc_sched_fv.sv``).
 
 The migration covers, with the first step after the opening that reaches each, ask for a host
 write to the watched line taken in the cycle of its copy read (3), a host read and a host write to

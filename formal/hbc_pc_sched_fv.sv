@@ -6,6 +6,7 @@ module hbc_pc_sched_fv
 ) (
     input logic        clk,
     input logic        phy_ready,
+    input logic        idle_close,
     input logic        recover_done,
     input logic        ref_tick,
     input logic        ref_pace,
@@ -58,6 +59,7 @@ module hbc_pc_sched_fv
     cfg_sched.write_high       = 5'd3;
     cfg_sched.write_low        = 5'd1;
     cfg_sched.age_cap          = 10'd4;
+    cfg_sched.idle_close       = idle_close;
     cfg_refresh.enable         = 1'b1;
     cfg_refresh.trefi          = 16'd32;
     cfg_refresh.postpone_limit = 4'd1;
@@ -189,6 +191,26 @@ module hbc_pc_sched_fv
       .evt_refpb     (evt_refpb),
       .evt_refab     (evt_refab)
   );
+
+  // IDLE ROW CLOSE
+  // The field is a free input rather than a constant, so every task covers idle close on, off and
+  // changing in any cycle. The scheduler registers it, and no rule depends on it holding still.
+  // The covers ask for an idle PRE, and for a request whose handshake meets it on the row bus.
+  logic idle_pre_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_pre_q <= 1'b0;
+    end else begin
+      idle_pre_q <= dut.idle_take;
+    end
+  end
+
+  idle_pre_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) idle_pre_q);
+  idle_pre_met_seen :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      idle_pre_q && enq_valid && (enq_req.bank == row_cmd.bank));
 
   // PROPERTIES
   // The checker reads the raw timing registers, so its rules do not depend on the derive unit.
