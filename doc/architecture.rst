@@ -172,6 +172,18 @@ from stage 1, as follows.
 Row commands do not depend on the mode, so the rows of queued writes are opened during a read
 batch and a write batch starts on writes that can issue at once.
 
+With idle row close set (SCHED_CTRL bit 31, clear at reset), the scheduler also precharges open
+banks that nothing in the PC needs, so that the next request to such a bank starts with its ACT. It
+looks at the bank under the refresh scan, one per cycle, and asks for a PRE when that bank is open
+and past its precharge wait, no entry, enqueue register or arriving request targets it, the PHY is
+ready and no forced refresh or recovery is under way. The PRE takes the row bus only when neither
+refresh nor the queue wants it, and it is decided again in every cycle, so it never waits. It sets
+no pick and is not a refresh request, so the refresh slice never sees it and its scan, runs and
+pointer go on as before. A request whose handshake falls in the cycle after the decision meets the
+PRE on the bus and is queued as a miss. The field passes one register in each PC, so it takes
+effect at the same edge as a new TIM value. The build parameter ``IDLE_CLOSE`` (set in both builds)
+leaves the logic out, and the bit then reads 0.
+
 As built, stage 2 issues at most one queue command per cycle on each bus, and a refresh row command
 can share a cycle with a column command. Some bank-group spacings are checked in a conservative
 form that is exact at the reset values and never looser at others. tRC and tRCD are folded into the
@@ -681,6 +693,22 @@ buffering, as before (857 BUFx2 cells against 659).
      - 1,648
      - 720
      - +774.5
+   * - idle row close in the RTL, built with IDLE_CLOSE 0
+     - 10,363
+     - +289
+     - 1,648
+     - 780
+     - +814.7
+   * - idle row close built in (IDLE_CLOSE 1, both builds)
+     - 10,583
+     - +220
+     - 1,649
+     - 774
+     - +847.9
+
+With IDLE_CLOSE 0 every idle-close term is a constant and the flop count is that of the row
+before, yet the scheduler maps 289 cells larger. We read those cells as mapping variation of the
+kind noted above, so idle close costs between 220 and 509 cells.
 
 The second lever also moves the enqueue a cycle later, so a request enters its queue one cycle
 after its enqueue handshake. The enqueue register counts as queued for the refresh slice and is

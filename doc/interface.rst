@@ -256,7 +256,7 @@ device granules that the build lacks are unmapped.
    * - 0x188
      - SCHED_CTRL
      - RW, locked
-     - [4:0] write high watermark (8 large, 4 small), [12:8] write low watermark (2 large, 1 small), [25:16] age cap in cycles (256), [31] idle row close (0)
+     - [4:0] write high watermark (8 large, 4 small), [12:8] write low watermark (2 large, 1 small), [25:16] age cap in cycles (256), [31] idle row close (0), a build option (IDLE_CLOSE, built in both builds) that reads 0 and ignores writes in a build without it
    * - 0x200
      - THERM_CTRL
      - RW
