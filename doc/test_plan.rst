@@ -165,6 +165,17 @@ test adds to these checks.
        PC idle, under reads to four banks of one PC, hot and at tREFI 800: no REFpb or PRE for one
        passes over a bank that could certainly take one, the REFpb after such a PRE goes to its bank,
        and no REFpb goes to a bank with a queued request
+   * - idle row close (SCHED_CTRL bit 31) with refresh at the hot rate
+     - idle_close_refresh_hot
+     - the refresh pointer model of Refresh order with idle PREs, every REFab while a bank of its PC
+       owes the postponement limit and never two without a tick between them, the hot deadline, no
+       REFpb and no unrequested PRE to a bank with a queued request, and more PREs and some PRE that
+       only idle close explains against the same seed with the bit clear, where there must be none
+   * - idle row close with refresh off
+     - idle_close_refresh_off
+     - every open bank of the PC precharged within 20 cycles of its first legal PRE cycle once
+       nothing is outstanding, the order rules of Scheduler order, and on the same seed with the bit
+       clear no PRE that no request asked for and banks open at the ends of the quiet gaps
    * - refresh at the hot rate, a late hot crossing
      - refresh_hot, tick_hot_late, hot_at_postpone_limit
      - the tick model and the hot deadline
@@ -361,6 +372,15 @@ checker takes it that a change that reaches every bank of a PC alike (a pace cre
 timer, tRREFD or a tick) does not reorder them, so the bank at the pointer still goes first. This is
 stricter than the literal text.
 
+With idle row close on, a PRE that no queued request asked for is either an idle PRE, which leaves
+the pointer alone, or a PRE for refresh, which moves it to its bank. idle_close_refresh_hot keeps
+both readings until the next REFpb and takes each such PRE as one for refresh only if its pass-over
+check from some possible pointer is clean. The REFpb is a fault only when the pass-over check fails
+from every possible pointer, so the rule that the REFpb after a PRE for refresh goes to its bank is
+not checked with the bit set. A PRE counts as an idle PRE when the next REFpb of the PC goes to
+another bank, no forced refresh or other row command to its bank comes first, and no request to the
+bank had its handshake from six cycles before the PRE up to that REFpb.
+
 Scheduler unit bench
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -383,6 +403,16 @@ tests hold the oldest request behind younger aged traffic:
        and off. The write must issue although the reads leave no gap for tRTW.
    * - sched_aged_read_behind_writes
      - the mirror, an aged read behind aged writes
+   * - sched_idle_close_race
+     - a read to the open row of an idle bank queued at every cycle from the one after the opening
+       column command to the one after the idle PRE's decision, each in a replay of the same seed.
+       Up to the decision cycle it must issue with no row command to its bank, and in the cycle after
+       it must meet the PRE and take an ACT. The idle PRE of the run without the read must come
+       within 20 cycles of its first legal cycle.
+   * - sched_idle_close_quiet
+     - refresh off. Each bank opened by a lone request, and groups of 4, 8 and 16 banks opened
+       together, must be precharged within 20 cycles of the later of its first legal PRE cycle and
+       the last column command. With the bit clear every bank must stay open with no PRE.
 
 Every REFab must come while some bank of the PC owes the postponement limit. The Refresh section
 says that a REFab follows when a bank reaches the limit, and not whether it may still follow once a

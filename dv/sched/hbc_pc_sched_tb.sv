@@ -26,6 +26,7 @@ module hbc_pc_sched_tb
   input  logic [4:0]        sched_write_high,
   input  logic [4:0]        sched_write_low,
   input  logic [9:0]        sched_age_cap,
+  input  logic              sched_idle_close,
   input  logic              ref_enable,
   input  logic [15:0]       ref_trefi,
   input  logic [3:0]        ref_postpone_limit,

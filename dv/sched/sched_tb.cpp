@@ -51,6 +51,7 @@ struct SchedConfig {
   int write_high, write_low, age_cap;
   bool ref_enable;
   int postpone_limit, pullin_limit;
+  bool idle_close = false;  // SCHED_CTRL bit 31
 };
 
 // Pairs of a row command and a queued request that the order rules compared.
@@ -488,6 +489,7 @@ class Env {
     top_->sched_write_high = c.write_high;
     top_->sched_write_low = c.write_low;
     top_->sched_age_cap = c.age_cap;
+    top_->sched_idle_close = c.idle_close;
     top_->ref_enable = c.ref_enable;
     top_->ref_trefi = trefi;
     top_->ref_postpone_limit = c.postpone_limit;
@@ -2286,6 +2288,238 @@ void test_aged_read_behind_writes(Env& env, Result& res, const std::string& name
   victim_test(env, res, name, plusargs, victim_cases({8, 16, 24}), {turnaround_stimulus(false)});
 }
 
+// IDLE ROW CLOSE
+// First cycle at which the bank's own timing lets a PRE onto the row bus, from its last ACT and the
+// column commands since.
+int64_t first_pre_cycle(const CommandLog& log, const HbmTiming& t, int bank) {
+  int64_t act = -1, rd = -1, wr = -1;
+  for (const CommandLog::Entry& x : log.entries) {
+    if (x.bank != bank) continue;
+    if (!x.column && x.op == HBM_ROW_ACT) {
+      act = int64_t(x.cycle);
+      rd = wr = -1;
+    } else if (x.column) {
+      (x.op ? wr : rd) = int64_t(x.cycle);
+    }
+  }
+  if (act < 0) return -1;
+  int64_t at = act + std::max({t.ras, t.rc - t.rp, t.rcd});
+  if (rd >= 0) at = std::max(at, rd + t.rtp);
+  if (wr >= 0) at = std::max(at, wr + t.wl + 2 + t.wr);
+  return at;
+}
+
+int64_t last_act(const CommandLog& log, int bank) {
+  int64_t act = -1;
+  for (const CommandLog::Entry& x : log.entries) {
+    if (!x.column && x.op == HBM_ROW_ACT && x.bank == bank) act = int64_t(x.cycle);
+  }
+  return act;
+}
+
+// Cycle of the first PRE to the bank at or after from, -1 if none.
+int64_t pre_seen(const CommandLog& log, int bank, uint64_t from) {
+  for (const CommandLog::Entry& x : log.entries) {
+    if (!x.column && x.op == HBM_ROW_PRE && x.bank == bank && x.cycle >= from) return int64_t(x.cycle);
+  }
+  return -1;
+}
+
+const int kQuietPreBound = 20;
+
+struct RaceCase {
+  int bank, row;
+  bool write;  // the request that opens the bank
+};
+
+struct RaceRun {
+  std::string why;  // empty when the run went through
+  int64_t opened_col = -1;  // column command of the request that opened the bank
+  int64_t pre = -1;         // first PRE to the bank after it
+  int64_t first_pre = -1;   // first cycle its timing allowed one
+  int64_t served = -1;      // column command of the hit
+  std::string rows;         // row commands to the bank from the hit's enqueue to its column command
+};
+
+// Refresh is off and idle close on. A request opens the bank and issues, and a read to the same row
+// is queued at cycle at, or never when at is negative. Every run of a case starts from the same
+// seed, so it is the same as the others up to the cycle of its hit.
+RaceRun race_run(const std::string& name, const std::vector<std::string>& plusargs, const RaceCase& c, int64_t at) {
+  RaceRun out;
+  Env env(name, plusargs);
+  env.sched.ref_enable = false;
+  env.sched.idle_close = true;
+  env.start();
+  CommandLog log;
+  env.hook = [&](Env& e) { log.take(e); };
+  const uint64_t opener = env.next_seq();
+  const uint64_t hit = opener + 1;
+  bool ok = env.wait_recovered();
+  if (ok) env.push(c.write, c.bank, c.row, 0);
+  ok = ok && env.run_until([&] { return log.served(opener) != UINT64_MAX; }, 400, "the request that opens the bank");
+  if (ok) out.opened_col = int64_t(log.served(opener));
+  if (ok && at >= 0) {
+    if (at <= out.opened_col) {
+      env.fail("hit cycle " + std::to_string(at) + " is not after the opening column command");
+      ok = false;
+    }
+    ok = ok && env.run_until([&] { return int64_t(env.cycle) >= at; }, 400, "the hit's cycle");
+    if (ok) env.push(false, c.bank, c.row, 5);
+    ok = ok && env.run_until([&] { return log.served(hit) != UINT64_MAX; }, 400, "the hit to issue");
+    if (ok) {
+      out.served = int64_t(log.served(hit));
+      out.rows = log.rows(c.bank, uint64_t(at), uint64_t(out.served));
+    }
+  }
+  ok = ok && env.run_until([&] { return pre_seen(log, c.bank, uint64_t(out.opened_col)) >= 0; }, 400, "a PRE to the idle bank");
+  if (ok) {
+    out.pre = pre_seen(log, c.bank, uint64_t(out.opened_col));
+    out.first_pre = first_pre_cycle(log, env.timing, c.bank);
+    env.drain();
+  }
+  env.finish();
+  if (env.failed) out.why = env.why;
+  return out;
+}
+
+void test_idle_close_race(Env& env, Result& res, const std::string& name, const std::vector<std::string>& plusargs) {
+  const std::vector<RaceCase> cases = {{0, 120, false}, {6, 121, true}, {11, 122, false}, {15, 123, true}};
+  std::string failures, summary;
+  int replays = 0;
+  for (size_t i = 0; i < cases.size(); i++) {
+    const RaceCase& c = cases[i];
+    const std::string case_name = name + "_" + std::to_string(i);
+    const std::string label = "bank " + std::to_string(c.bank) + (c.write ? " after a WR" : " after a RD");
+    auto note = [&](const std::string& text) { failures += (failures.empty() ? "" : "; ") + label + ": " + text; };
+
+    // the decision cycle from a run without the hit
+    const RaceRun ref = race_run(case_name, plusargs, c, -1);
+    if (!ref.why.empty()) {
+      note("run without the hit: " + ref.why);
+      continue;
+    }
+    const int64_t decision = ref.pre - 1;
+    if (ref.pre > ref.first_pre + kQuietPreBound)
+      note("idle PRE at cycle " + std::to_string(ref.pre) + ", more than " + std::to_string(kQuietPreBound) +
+           " cycles after its timing allowed one at " + std::to_string(ref.first_pre));
+
+    // the hit from the cycle after the opening column command to the cycle after the decision, and
+    // one cycle later as a check that the runs agree
+    for (int64_t at = ref.opened_col + 1; at <= ref.pre + 1; at++) {
+      const RaceRun run = race_run(case_name, plusargs, c, at);
+      replays++;
+      const std::string where = "hit queued at cycle " + std::to_string(at) + ", idle PRE decided at " +
+                                std::to_string(decision);
+      if (!run.why.empty()) {
+        note(where + ": " + run.why);
+        continue;
+      }
+      const std::string expected = at <= decision ? "" : at == ref.pre ? "PA" : "A";
+      const bool same_pre = at <= decision || run.pre == ref.pre;
+      if (run.rows != expected || !same_pre)
+        note(where + ": row commands to the bank until the hit issued '" + run.rows + "' with the PRE at cycle " +
+             std::to_string(run.pre) + ", expected '" + expected + "' with the PRE at " + std::to_string(ref.pre));
+    }
+    summary += (summary.empty() ? "" : ", ") + label + " PRE " + std::to_string(ref.pre - ref.opened_col) +
+               " cycles after the column command (" + std::to_string(ref.pre - ref.first_pre) + " after its timing allowed)";
+  }
+  if (!failures.empty()) env.fail(failures);
+  res.info = std::to_string(replays) + " replays; " + summary;
+}
+
+// With refresh off, every bank that a lone request opened must be precharged within the bound of a
+// quiet PC once the queue is empty, and with idle close off it must stay open.
+void test_idle_close_quiet(Env& env, Result& res) {
+  env.sched.ref_enable = false;
+  env.sched.idle_close = true;
+  env.start();
+  CommandLog log;
+  env.hook = [&](Env& e) { log.take(e); };
+  if (!env.wait_recovered()) return;
+
+  int64_t latest = INT64_MIN;  // latest PRE against its bound start
+  int closed = 0;
+  // Waits for the PRE of every listed bank. The bound counts from the later of the cycle its timing
+  // first allows a PRE and the cycle after the last column command of the group.
+  auto check_closed = [&](const std::vector<int>& banks, uint64_t quiet) {
+    for (int bank : banks) {
+      const int64_t first = first_pre_cycle(log, env.timing, bank);
+      const int64_t start = std::max(first, int64_t(quiet));
+      if (!env.run_until([&] { return !env.model().bank_open(bank) || int64_t(env.cycle) > start + kQuietPreBound; },
+                         400, "the idle PRE"))
+        return false;
+      const int64_t pre = pre_seen(log, bank, uint64_t(last_act(log, bank)));
+      if (pre < 0 || pre > start + kQuietPreBound) {
+        env.fail("bank " + std::to_string(bank) + " still open " + std::to_string(kQuietPreBound) +
+                 " cycles after cycle " + std::to_string(start) + ", its first PRE cycle with the queue empty");
+        return false;
+      }
+      latest = std::max(latest, pre - start);
+      closed++;
+    }
+    return true;
+  };
+
+  // one bank at a time
+  for (int bank = 0; bank < 16 && !env.failed; bank++) {
+    const uint64_t seq = env.next_seq();
+    env.push(bank % 2 == 1, bank, 300 + bank, bank);
+    if (!env.run_until([&] { return log.served(seq) != UINT64_MAX; }, 400, "a lone request")) return;
+    if (!check_closed({bank}, log.served(seq) + 1)) return;
+    env.run(uint64_t(env.pick(5, 40)));
+  }
+
+  // groups of banks opened together
+  for (int size : {4, 8, 16}) {
+    std::vector<int> banks = all_banks();
+    for (int i = 15; i > 0; i--) std::swap(banks[size_t(i)], banks[size_t(env.pick(0, i))]);
+    banks.resize(size_t(size));
+    const uint64_t first = env.next_seq();
+    for (int bank : banks) env.push(env.uniform() < 0.4, bank, 400 + size + bank, env.pick(0, 15));
+    uint64_t last = 0;
+    if (!env.run_until(
+            [&] {
+              for (uint64_t s = first; s < first + banks.size(); s++) {
+                if (log.served(s) == UINT64_MAX) return false;
+                last = std::max(last, log.served(s));
+              }
+              return true;
+            },
+            2000, "a group of lone requests"))
+      return;
+    if (!check_closed(banks, last + 1)) return;
+    env.run(uint64_t(env.pick(20, 60)));
+  }
+  const uint64_t pres_on = env.model().precharges();
+
+  // the same with idle close off, where nothing may close a bank
+  env.sched.idle_close = false;
+  env.start();
+  log.entries.clear();
+  if (!env.wait_recovered()) return;
+  const size_t after_recovery = log.entries.size();
+  for (int bank = 0; bank < 16 && !env.failed; bank++) {
+    env.push(bank % 2 == 0, bank, 500 + bank, bank);
+    if (!env.drain()) return;
+    env.run(uint64_t(env.pick(20, 80)));
+  }
+  env.run(1000);
+  int stayed = 0;
+  for (int bank = 0; bank < 16; bank++) stayed += env.model().open_row(bank) == 500 + bank;
+  int pres_off = 0;
+  for (size_t i = after_recovery; i < log.entries.size(); i++) {
+    const CommandLog::Entry& x = log.entries[i];
+    pres_off += !x.column && (x.op == HBM_ROW_PRE || x.op == HBM_ROW_PREA);
+  }
+  if (!env.failed && (stayed != 16 || pres_off != 0))
+    env.fail("idle close off: " + std::to_string(stayed) + " of 16 banks still open at their row, " +
+             std::to_string(pres_off) + " PREs after the recovery");
+  res.info = std::to_string(closed) + " idle banks closed, the latest " + std::to_string(latest) +
+             " cycles after its bound start (bound " + std::to_string(kQuietPreBound) + "), " + std::to_string(pres_on) +
+             " PREs with idle close on; with it off " + std::to_string(stayed) + " of 16 banks stayed open and " +
+             std::to_string(pres_off) + " PREs";
+}
+
 struct TestCase {
   const char* name;
   TestFn fn;
@@ -2642,6 +2876,7 @@ int main(int argc, char** argv) {
       {"sched_aged_older_row", test_aged_older_row},
       {"sched_rcd_lowered", test_rcd_lowered},
       {"sched_rcd_raised", test_rcd_raised},
+      {"sched_idle_close_quiet", test_idle_close_quiet},
   };
 
   std::string only;
@@ -2674,6 +2909,9 @@ int main(int argc, char** argv) {
                    }});
   tests.push_back({"sched_aged_read_behind_writes", [&](Env& env, Result& res) {
                      test_aged_read_behind_writes(env, res, "sched_aged_read_behind_writes" + seed_suffix, plusargs);
+                   }});
+  tests.push_back({"sched_idle_close_race", [&](Env& env, Result& res) {
+                     test_idle_close_race(env, res, "sched_idle_close_race" + seed_suffix, plusargs);
                    }});
 
   int passed = 0;

@@ -1421,6 +1421,7 @@ struct RefreshPointer {
   std::vector<int> banks;     // every REFpb in order
   std::vector<int64_t> cycles;
   uint64_t refab = 0, to_pointer = 0, past_pointer = 0;
+  std::vector<int> maybe;  // banks where a PRE for refresh may have left the pointer, with idle close on
 
   RefreshPointer() {
     closed.fill(kLongAgo);
@@ -1439,6 +1440,10 @@ class RoundRobinModel {
 
   const RefreshPointer& pc(int g) const { return pcs_[size_t(g)]; }
   uint64_t refresh_pres = 0, faults = 0;
+  // With idle close on, a PRE that no queued request asked for may be an idle PRE, which leaves the
+  // pointer where it is, or may close the bank for its REFpb. Both readings are kept until the next
+  // REFpb, which must fit one of them.
+  bool idle_close = false;
 
   // Runs after the watch has seen the cycle. target_refresh_pre tells whether the watch took the
   // target PC's PRE of this cycle for one that closes an idle bank for its REFpb.
@@ -1476,7 +1481,11 @@ class RoundRobinModel {
             // only the target PC takes requests, so a PRE elsewhere can only be for a REFpb
             if (g != kTargetPc || target_refresh_pre) {
               refresh_pres++;
-              pointer_event(g, bank, now, false);
+              if (idle_close) {
+                maybe_refresh_pre(g, bank, now);
+              } else {
+                pointer_event(g, bank, now, false);
+              }
             }
             if (p.open[size_t(bank)]) p.closed[size_t(bank)] = now;
             p.open[size_t(bank)] = false;
@@ -1495,7 +1504,11 @@ class RoundRobinModel {
             p.refab++;
             break;
           case HBM_ROW_REFPB:
-            pointer_event(g, bank, now, true);
+            if (idle_close) {
+              either_refpb(g, bank, now);
+            } else {
+              pointer_event(g, bank, now, true);
+            }
             p.refreshed[size_t(bank)] = now;
             p.banks.push_back(bank);
             p.cycles.push_back(now);
@@ -1559,6 +1572,53 @@ class RoundRobinModel {
     if (recent >= 2) return false;
     const int64_t held = owed_low >= 2 ? p.one_since : p.two_since;
     return held <= from;
+  }
+
+  // First bank from the pointer q up to b that certainly could have taken a REFpb, or -1.
+  int passed_over(int g, int q, int b, int64_t now) const {
+    for (int k = q; k != b; k = (k + 1) % kBanks) {
+      if (certain(g, k, b, now)) return k;
+    }
+    return -1;
+  }
+
+  void maybe_refresh_pre(int g, int b, int64_t now) {
+    RefreshPointer& p = pcs_[size_t(g)];
+    std::vector<int> from = p.maybe;
+    from.push_back(p.pointer);
+    for (int q : from) {
+      if (passed_over(g, q, b, now) < 0) {
+        p.maybe.push_back(b);
+        return;
+      }
+    }
+  }
+
+  void either_refpb(int g, int b, int64_t now) {
+    RefreshPointer& p = pcs_[size_t(g)];
+    const HbmPcModel& model = *tb_.pcs[size_t(g)];
+    std::vector<int> from = p.maybe;
+    from.push_back(p.pointer);
+    int skipped = -1;
+    bool fits = false;
+    for (int q : from) {
+      const int k = passed_over(g, q, b, now);
+      fits = fits || k < 0;
+      if (k >= 0 && skipped < 0) skipped = k;
+    }
+    if (!fits) {
+      fault("PC " + text(g) + ": REFpb to bank " + text(b) + " at cycle " + text(now) + " with the pointer at bank " +
+            text(p.pointer) + " passed over idle bank " + text(skipped) + ", which owes " + text(model.owed(skipped)) +
+            " against " + text(model.owed(b)) + ", and no PRE since the last REFpb can have moved the pointer past it");
+    }
+    if (p.pointer == b || std::find(p.maybe.begin(), p.maybe.end(), b) != p.maybe.end()) {
+      p.to_pointer++;
+    } else {
+      p.past_pointer++;
+    }
+    p.pointer = (b + 1) % kBanks;
+    p.maybe.clear();
+    p.closing = -1;
   }
 
   // A REFpb, or a PRE that closes an idle bank for one, at bank b. The banks from the pointer up to
@@ -1829,6 +1889,352 @@ void test_sched_row_group(TopBench& tb, std::vector<std::string>& notes) {
                   " members waited through it and took one ACT per group");
 }
 
+// IDLE ROW CLOSE
+const uint32_t kIdleClose = 1u << 31;  // SCHED_CTRL
+const int kQuietPreBound = 20;
+
+uint32_t sched_reset_value() { return sched_value(kQueueDepth / 2, std::max(1, kQueueDepth / 8), 256); }
+
+// Every REFab must come while some bank of its PC owes the postponement limit, and no PC issues a
+// second REFab before another tick. It runs before the HBM models take the cycle's commands, so the
+// owed counts are those before the REFab.
+class ForcedRefreshCheck {
+ public:
+  explicit ForcedRefreshCheck(TopBench& tb) : tb_(tb) { ticks_since_.fill(1); }
+  uint64_t refab = 0, faults = 0;
+
+  void cycle() {
+    if (!tb_.rst_n) {
+      ticks_since_.fill(1);
+      return;
+    }
+    for (int g = 0; g < kNumPcs; g++) {
+      if (tb_.tick_now[g / kPcsPerStack]) ticks_since_[size_t(g)]++;
+      if (!get_bits(tb_.dut->hbm_row_valid, g, 1) || int(get_bits(tb_.dut->hbm_row_cmd, g * 3, 3)) != HBM_ROW_REFAB) continue;
+      refab++;
+      const HbmPcModel& model = *tb_.pcs[size_t(g)];
+      int most = INT32_MIN;
+      for (int b = 0; b < kBanks; b++) most = std::max(most, model.owed(b));
+      if (most < tb_.timing.postpone_limit && faults++ < 4)
+        tb_.fail("PC " + text(g) + ": REFab while its banks owe at most " + text(most) + ", below the postponement limit " +
+                 text(tb_.timing.postpone_limit));
+      if (ticks_since_[size_t(g)] == 0 && faults++ < 4) tb_.fail("PC " + text(g) + ": second REFab with no tick since the first");
+      ticks_since_[size_t(g)] = 0;
+    }
+  }
+
+ private:
+  TopBench& tb_;
+  std::array<uint64_t, kNumPcs> ticks_since_;
+};
+
+// With refresh off and nothing waiting, every open bank of the target PC must be precharged within
+// the bound, counted from the later of the first cycle its timing allows a PRE and the first cycle
+// with no request outstanding. It runs after the watch has taken the cycle's commands.
+class QuietCloseCheck {
+ public:
+  QuietCloseCheck(TopBench& tb, const SchedWatch& watch) : tb_(tb), watch_(watch) {
+    allowed_.fill(kNever);
+    start_.fill(kNever);
+    flagged_.fill(false);
+  }
+  bool report = true;
+  uint64_t closed = 0, late = 0;
+  int64_t latest = kLongAgo;  // latest PRE against its bound start
+
+  void cycle() {
+    const int64_t now = int64_t(tb_.cycle);
+    const PcTiming& timing = watch_.timing();
+    if (!watch_.all_served()) {
+      quiet_since_ = kNever;
+    } else if (quiet_since_ == kNever) {
+      quiet_since_ = now;
+    }
+    for (int b = 0; b < kBanks; b++) {
+      if (!timing.open(b)) {
+        if (start_[size_t(b)] != kNever) {
+          closed++;
+          latest = std::max(latest, timing.closed_at(b) - start_[size_t(b)]);
+        }
+        allowed_[size_t(b)] = start_[size_t(b)] = kNever;
+        flagged_[size_t(b)] = false;
+        continue;
+      }
+      if (!timing.pre_bank_ok(b, now)) {
+        allowed_[size_t(b)] = kNever;
+      } else if (allowed_[size_t(b)] == kNever) {
+        allowed_[size_t(b)] = now;
+      }
+      start_[size_t(b)] = quiet_since_ == kNever || allowed_[size_t(b)] == kNever ? kNever
+                                                                                 : std::max(allowed_[size_t(b)], quiet_since_);
+      if (start_[size_t(b)] == kNever || now <= start_[size_t(b)] + kQuietPreBound || flagged_[size_t(b)]) continue;
+      flagged_[size_t(b)] = true;
+      late++;
+      if (report && late <= 4)
+        tb_.fail("PC " + text(kTargetPc) + ": bank " + text(b) + " still open " + text(kQuietPreBound) + " cycles after cycle " +
+                 text(start_[size_t(b)]) + ", from which its timing allowed a PRE with no request outstanding");
+    }
+  }
+
+ private:
+  TopBench& tb_;
+  const SchedWatch& watch_;
+  int64_t quiet_since_ = kNever;
+  std::array<int64_t, kBanks> allowed_, start_;
+  std::array<bool, kBanks> flagged_;
+};
+
+// Bursts of single-line reads and writes to random banks and rows of the target PC, each followed
+// by a quiet gap once it has been served. The requests come from a generator of their own, so two
+// runs on one seed offer the same stream.
+struct BurstPlan {
+  int bursts, most_lines, gap_low, gap_high;
+};
+
+bool offer_bursts(TopBench& tb, SchedWatch& watch, const RowMap& map, DvRandom& traffic, const BurstPlan& plan,
+                  const std::function<void()>& at_gap_end = nullptr) {
+  for (int i = 0; i < plan.bursts && !tb.stalled; i++) {
+    const int lines = int(traffic.range(1, plan.most_lines));
+    for (int k = 0; k < lines; k++) {
+      const int bank = int(traffic.below(kBanks));
+      const int row = map.row(bank, int(traffic.below(3)));
+      const int col = int(traffic.below(16));
+      if (row < 0) {
+        tb.fail("no full row on bank " + text(bank));
+        return false;
+      }
+      if (traffic.chance(0.3)) {
+        watch.write(map.addr(bank, row, col), uint32_t(traffic.word()));
+      } else {
+        watch.read(map.addr(bank, row, col));
+      }
+    }
+    if (!watch.wait_all(8000, "a burst")) return false;
+    tb.run(uint64_t(traffic.range(plan.gap_low, plan.gap_high)));
+    if (at_gap_end) at_gap_end();
+  }
+  return !tb.stalled;
+}
+
+// PREs of the target PC that no queued request asked for, and of those the ones that no refresh
+// rule explains either. With refresh on, a PRE for refresh is followed by the REFpb of its bank
+// before any other REFpb, unless a request to the bank arrives or a forced refresh comes first.
+struct PreCounts {
+  uint64_t pres = 0, unexplained = 0, idle = 0, closed_queued = 0;
+};
+
+PreCounts count_pres(TopBench& tb, SchedWatch& watch, bool refresh) {
+  PreCounts counts;
+  watch.derive_enqueue_bounds();
+  const std::vector<CommandSeen>& commands = watch.commands;
+  for (size_t i = 0; i < commands.size(); i++) {
+    const CommandSeen& c = commands[i];
+    if (c.column || c.op != HBM_ROW_PRE) continue;
+    counts.pres++;
+    if (c.request >= 0) continue;
+    counts.unexplained++;
+
+    // neither refresh nor an idle PRE may close a bank with a request queued
+    for (const OrderRequest& r : watch.requests) {
+      if (r.bank != c.bank || r.enqueued_by > c.cycle - kDecisionLag || r.served <= c.cycle) continue;
+      if (counts.closed_queued++ < 4)
+        tb.fail("cycle " + text(c.cycle) + ": PRE to bank " + text(c.bank) + " that no request asked for, while " +
+                watch.describe(r) + " was queued");
+      break;
+    }
+
+    if (!refresh) {
+      counts.idle++;
+      continue;
+    }
+    int64_t next = kNever;
+    for (size_t j = i + 1; j < commands.size() && next == kNever; j++) {
+      const CommandSeen& d = commands[j];
+      if (d.column) continue;
+      if (d.op == HBM_ROW_PREA || d.op == HBM_ROW_REFAB || (d.bank == c.bank && d.op != HBM_ROW_REFPB)) break;
+      if (d.op == HBM_ROW_REFPB && d.bank == c.bank) break;
+      if (d.op == HBM_ROW_REFPB) next = d.cycle;
+    }
+    if (next == kNever) continue;
+    bool wanted = false;
+    for (const OrderRequest& r : watch.requests) {
+      wanted = wanted || (r.bank == c.bank && r.handshake <= next && r.served >= c.cycle - kDecisionLag);
+    }
+    if (!wanted) counts.idle++;
+  }
+  return counts;
+}
+
+std::string pre_text(const PreCounts& c) {
+  return text(int64_t(c.pres)) + " PREs, " + text(int64_t(c.unexplained)) + " for no queued request, " +
+         text(int64_t(c.idle)) + " of them explained by no refresh rule";
+}
+
+void copy_failures(TopBench& from, TopBench& to, const std::string& label) {
+  for (const std::string& f : from.failures) to.fail(label + ": " + f);
+}
+
+// REFRESH AT THE HOT RATE WITH IDLE CLOSE
+// Bursts with quiet gaps to the target PC, then reads on four banks that keep them busy for four hot
+// periods. The postponement limit is 2 and the pull-in limit 1, so forced refreshes follow. REFpb order is checked
+// against the refresh pointer of every PC, every REFab against the postponement limit, and the HBM
+// models check both refresh bounds and the hot deadline. The same seed runs again with idle close off.
+struct HotRun {
+  PreCounts pres;
+  uint64_t refpb = 0, refab = 0, ticks = 0, requests = 0, pointer_faults = 0;
+};
+
+HotRun idle_close_hot_run(TopBench& parent, bool idle_close) {
+  HotRun out;
+  TopBench tb(parent.name, parent.seed);
+  tb.check_hot_deadline = true;
+  const int hot_period = 780;
+  bring_up(tb, sched_reset_value() | (idle_close ? kIdleClose : 0u), true, 1560, {}, 2 | (1 << 8));
+  for (int s = 0; s < kNumStacks; s++) tb.temp[s].set(230);
+  SchedWatch watch(tb, kTargetPc);
+  watch.refresh_on = true;
+  const RowMap map(tb, kTargetPc);
+  RoundRobinModel pointers(tb, watch);
+  pointers.idle_close = idle_close;
+  ForcedRefreshCheck forced(tb);
+  const std::string label = idle_close ? "idle close on" : "idle close off";
+
+  uint64_t early = 0;
+  for (int g = 0; g < kNumPcs; g++) early += tb.pcs[size_t(g)]->refpb();
+  if (early) tb.fail(text(int64_t(early)) + " REFpbs came before the test watched the command buses");
+
+  tb.on_cycle = [&] {
+    const uint64_t refresh_pre = watch.refresh_pre;
+    forced.cycle();
+    watch.cycle();
+    pointers.cycle(watch.refresh_pre != refresh_pre);
+  };
+
+  DvRandom traffic(dv_seed("idle_close_traffic", tb.seed));
+  bool ok = !early && offer_bursts(tb, watch, map, traffic, {40, 6, 20, 200});
+
+  // reads on four banks, one per bank group
+  const int first_busy = int(traffic.below(4));
+  const uint64_t end = tb.cycle + uint64_t(4 * hot_period);
+  while (ok && tb.cycle < end && !tb.stalled) {
+    AxiHostAgent& host = *tb.hosts[0];
+    while (host.queued_reads() + host.outstanding() < size_t(2 * kQueueDepth)) {
+      const int bank = first_busy + 4 * int(traffic.below(4));
+      watch.read(map.addr(bank, map.row(bank, int(traffic.below(2))), int(traffic.below(16))));
+    }
+    tb.step();
+  }
+  ok = ok && watch.wait_all(20000, "the reads to the busy banks");
+  ok = ok && offer_bursts(tb, watch, map, traffic, {15, 6, 20, 200});
+  if (ok) tb.run(200);
+
+  // no REFpb to a bank with a queued request
+  out.pres = count_pres(tb, watch, true);
+  uint64_t busy_refpb = 0;
+  const RefreshPointer& target = pointers.pc(kTargetPc);
+  for (size_t i = 0; i < target.banks.size(); i++) {
+    for (const OrderRequest& r : watch.requests) {
+      if (r.bank != target.banks[i] || r.enqueued_by >= target.cycles[i] - kDecisionLag || r.served <= target.cycles[i]) continue;
+      if (busy_refpb++ < 4)
+        tb.fail("REFpb to bank " + text(r.bank) + " at cycle " + text(target.cycles[i]) + " while " + watch.describe(r) + " was queued");
+      break;
+    }
+  }
+  tb.on_cycle = nullptr;
+  tb.drain();
+  tb.check_counters();
+  tb.final_checks();
+
+  for (int s = 0; s < kNumStacks; s++) {
+    out.ticks += tb.ticks_seen[s];
+    out.refpb += tb.refpb_total[s];
+    out.refab += tb.refab_total[s];
+  }
+  out.requests = watch.requests.size();
+  out.pointer_faults = pointers.faults;
+  if (out.ticks < 8) tb.fail("only " + text(int64_t(out.ticks)) + " ticks");
+  if (forced.refab == 0) tb.fail("no forced refresh under the busy banks");
+  copy_failures(tb, parent, label);
+  return out;
+}
+
+void test_idle_close_refresh_hot(TopBench& tb, std::vector<std::string>& notes) {
+  const HotRun on = idle_close_hot_run(tb, true);
+  const HotRun off = idle_close_hot_run(tb, false);
+  if (on.pres.idle == 0) tb.fail("idle close on: no PRE that only idle close explains");
+  if (off.pres.idle != 0) tb.fail("idle close off: " + text(int64_t(off.pres.idle)) + " PREs that neither a request nor refresh explains");
+  if (on.pres.pres <= off.pres.pres)
+    tb.fail(text(int64_t(on.pres.pres)) + " PREs on the target PC with idle close on, no more than the " +
+            text(int64_t(off.pres.pres)) + " with it off");
+  for (const HotRun* run : {&on, &off}) {
+    notes.push_back(std::string(run == &on ? "idle close on: " : "idle close off: ") + text(int64_t(run->requests)) +
+                    " requests, target PC " + pre_text(run->pres) + "; " + text(int64_t(run->ticks)) + " ticks, " +
+                    text(int64_t(run->refpb)) + " REFpb, " + text(int64_t(run->refab)) + " REFab");
+  }
+}
+
+// REFRESH OFF WITH IDLE CLOSE
+// CTRL bit 0 clear and light traffic with quiet gaps on the target PC. With idle close on every bank
+// left open is precharged within the bound while the PC is quiet, and with it off on the same seed
+// no PRE comes that no request asked for, so the banks stay open.
+struct QuietRun {
+  PreCounts pres;
+  uint64_t closed = 0, late = 0, requests = 0, gaps = 0, open_at_gap_end = 0;
+  int64_t latest = kLongAgo;
+};
+
+QuietRun idle_close_quiet_run(TopBench& parent, bool idle_close) {
+  QuietRun out;
+  TopBench tb(parent.name, parent.seed);
+  bring_up(tb, sched_reset_value() | (idle_close ? kIdleClose : 0u), false);
+  SchedWatch watch(tb, kTargetPc);
+  const RowMap map(tb, kTargetPc);
+  QuietCloseCheck quiet(tb, watch);
+  quiet.report = idle_close;
+  tb.on_cycle = [&] {
+    watch.cycle();
+    quiet.cycle();
+  };
+
+  DvRandom traffic(dv_seed("idle_close_traffic", tb.seed));
+  const HbmPcModel& model = *tb.pcs[size_t(kTargetPc)];
+  offer_bursts(tb, watch, map, traffic, {30, 4, 60, 300}, [&] {
+    out.gaps++;
+    for (int b = 0; b < kBanks; b++) out.open_at_gap_end += model.bank_open(b);
+  });
+  out.pres = count_pres(tb, watch, false);
+  const SchedWatch::RuleCounts rules = watch.check_rules();
+  tb.on_cycle = nullptr;
+  tb.drain();
+  tb.check_counters();
+  tb.final_checks();
+
+  out.closed = quiet.closed;
+  out.late = quiet.late;
+  out.latest = quiet.latest;
+  out.requests = watch.requests.size();
+  const std::string label = idle_close ? "idle close on" : "idle close off";
+  if (rules.violations) tb.fail(text(int64_t(rules.violations)) + " order rule violations");
+  if (idle_close && out.open_at_gap_end) tb.fail(text(int64_t(out.open_at_gap_end)) + " banks open at the ends of the quiet gaps");
+  if (!idle_close && out.pres.unexplained)
+    tb.fail(text(int64_t(out.pres.unexplained)) + " PREs that no request asked for, with refresh and idle close off");
+  copy_failures(tb, parent, label);
+  return out;
+}
+
+void test_idle_close_refresh_off(TopBench& tb, std::vector<std::string>& notes) {
+  const QuietRun on = idle_close_quiet_run(tb, true);
+  const QuietRun off = idle_close_quiet_run(tb, false);
+  if (on.closed == 0) tb.fail("idle close on: no bank was closed while the PC was quiet");
+  if (off.open_at_gap_end == 0) tb.fail("idle close off: no bank stayed open through a quiet gap");
+  notes.push_back("idle close on: " + text(int64_t(on.requests)) + " requests, " + text(int64_t(on.closed)) +
+                  " banks closed while quiet, the latest " + text(on.latest) + " cycles after its bound start (bound " +
+                  text(kQuietPreBound) + "), " + text(int64_t(on.open_at_gap_end)) + " banks open at " +
+                  text(int64_t(on.gaps)) + " gap ends, " + pre_text(on.pres));
+  notes.push_back("idle close off: " + text(int64_t(off.open_at_gap_end)) + " banks open at " + text(int64_t(off.gaps)) +
+                  " gap ends, " + pre_text(off.pres));
+}
+
 // A test that returns early leaves its cycle hook pointing at its own watch, and the final checks
 // still step the bench, so the hook is cleared after every test.
 template <void (*test)(TopBench&, std::vector<std::string>&)>
@@ -1845,6 +2251,8 @@ const ExtraTestRegistration registrations[] = {
     ExtraTest{"sched_batching", unhooked<test_sched_batching>, 3, false},
     ExtraTest{"refresh_round_robin", unhooked<test_refresh_round_robin>, 3, false},
     ExtraTest{"sched_row_group", unhooked<test_sched_row_group>, 3, false},
+    ExtraTest{"idle_close_refresh_hot", test_idle_close_refresh_hot, 3, true},
+    ExtraTest{"idle_close_refresh_off", test_idle_close_refresh_off, 3, true},
 };
 
 }  // namespace
