@@ -98,6 +98,7 @@ module hbc_pc_sched_tb
     cfg_sched.write_high = sched_write_high;
     cfg_sched.write_low  = sched_write_low;
     cfg_sched.age_cap    = sched_age_cap;
+    cfg_sched.idle_close = sched_idle_close;
 
     cfg_refresh.enable         = ref_enable;
     cfg_refresh.trefi          = ref_trefi;
