@@ -2090,6 +2090,7 @@ HotRun idle_close_hot_run(TopBench& parent, bool idle_close) {
   tb.check_hot_deadline = true;
   const int hot_period = 780;
   bring_up(tb, sched_reset_value() | (idle_close ? kIdleClose : 0u), true, 1560, {}, 2 | (1 << 8));
+  tb.apb_read(kRegSchedCtrl);
   for (int s = 0; s < kNumStacks; s++) tb.temp[s].set(230);
   SchedWatch watch(tb, kTargetPc);
   watch.refresh_on = true;
@@ -2187,6 +2188,7 @@ QuietRun idle_close_quiet_run(TopBench& parent, bool idle_close) {
   QuietRun out;
   TopBench tb(parent.name, parent.seed);
   bring_up(tb, sched_reset_value() | (idle_close ? kIdleClose : 0u), false);
+  tb.apb_read(kRegSchedCtrl);
   SchedWatch watch(tb, kTargetPc);
   const RowMap map(tb, kTargetPc);
   QuietCloseCheck quiet(tb, watch);
