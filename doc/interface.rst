@@ -895,15 +895,18 @@ a forced refresh or the reset recovery of the PC, or while the stack's ``hbm_phy
 The bit acts whatever the value of CTRL bit 0, so a run with refresh off keeps the page policy of
 the run with refresh on. The row bus and refresh go first, so the wait from the moment a bank turns
 idle to its PRE has no bound in general. With CTRL bit 0 clear, ``hbm_phy_ready`` high and no
-request queued in the PC, an open bank is precharged no later than 20 cycles after the first cycle
-in which its timing would allow a PRE on the row command bus.
+request queued in the PC, an open bank is precharged no later than 20 cycles after the later of two
+cycles: the first from which no request is queued, and the first in which its timing would allow a
+PRE on the row command bus (the PRE wait after an ACT being the largest of tRAS, tRC - tRP and
+tRCD, as DRAM timing gives it). Where the refresh also closes an idle bank for its REFpb, the PRE on
+the bus is the refresh's own, which leaves the pointer on that bank.
 
 An idle PRE is never decided in the cycle of the handshake of a request to its bank, or while such
 a request is queued, so it never closes a row that a queued request targets. A request whose
 handshake comes in the cycle after the decision meets the PRE on the row command bus in that cycle
 and takes an ACT. A request whose handshake comes in the cycle of the decision or earlier stops
-the PRE and finds its row as the queue left it. SCHED_CTRL is a locked register, so the bit changes only
-while every ``hbm_phy_ready`` is low, and the PCs use it from edge n + 2 like a new TIM value.
+the PRE and finds its row as the queue left it. SCHED_CTRL is a locked register, so the bit
+changes only while every ``hbm_phy_ready`` is low, and the PCs use it from edge n + 2 like a new TIM value.
 
 The age cap is internal. The cycle in which a request enters its PC queue is not seen at the ports,
 and we give no bound in cycles on the wait of a queued request, because an aged request still waits
