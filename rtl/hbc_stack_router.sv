@@ -27,82 +27,169 @@ module hbc_stack_router
   // Even channels carry reads and odd channels writes (port reads and writes, then migration).
   localparam int unsigned NUM_WR = NUM_CH / 2;
   localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned ENTRIES = 3;  // head, second and skid
+  localparam int unsigned LINE_SLOT_W = 2;
 
   // The stack index is not needed inside the router.
   logic unused_stack_id;
   assign unused_stack_id = ^STACK_ID;
 
-  // INPUT REGISTERS
-  // Each channel keeps its head in a fixed register with a spare behind it.
-  // Allocation then starts from flops with the PC already decoded.
-  logic         [NUM_CH-1:0]                    head_valid_q;
-  hbc_mem_req_t [NUM_CH-1:0]                    head_req_q;
-  logic         [NUM_CH-1:0][PCS_PER_STACK-1:0] head_pc_q;
-  hbc_wline_t   [NUM_WR-1:0]                    head_line_q;
-  logic         [NUM_CH-1:0]                    spare_valid_q;
-  hbc_mem_req_t [NUM_CH-1:0]                    spare_req_q;
-  hbc_wline_t   [NUM_WR-1:0]                    spare_line_q;
-  logic         [NUM_CH-1:0]                    head_pop;
-  logic         [NUM_CH-1:0]                    head_free;
-  logic         [NUM_CH-1:0]                    head_fill;
-  logic         [NUM_CH-1:0]                    spare_fill;
-  logic         [NUM_CH-1:0]                    in_fire;
-  hbc_mem_req_t [NUM_CH-1:0]                    head_source;
-  logic         [NUM_CH-1:0][       LANE_W-1:0] head_lane;
+  // CHANNEL WINDOWS
+  // Each channel keeps up to three entries in arrival order: the head, the second and the skid.
+  // Only the head and the second can be admitted. The skid only holds what arrives while
+  // in_ready, which is registered, has not yet fallen.
+  logic         [       NUM_CH-1:0][      ENTRIES-1:0]                    win_valid_q;
+  hbc_mem_req_t [       NUM_CH-1:0][      ENTRIES-1:0]                    win_req_q;
+  logic         [       NUM_CH-1:0][              1:0][PCS_PER_STACK-1:0] win_pc_q;
+  logic         [       NUM_WR-1:0][      ENTRIES-1:0][  LINE_SLOT_W-1:0] win_slot_q;
+  hbc_wline_t   [       NUM_WR-1:0][      ENTRIES-1:0]                    line_slot_q;
+  logic         [       NUM_CH-1:0]                                       in_fire;
+  logic         [       NUM_CH-1:0]                                       chan_pop;
+  logic         [       NUM_CH-1:0]                                       pop_head;
 
-  assign in_ready   = ~spare_valid_q;
-  assign in_fire    = in_valid & in_ready;
-  assign head_free  = ~head_valid_q | head_pop;
-  assign head_fill  = head_free & (spare_valid_q | in_fire);
-  assign spare_fill = in_fire & ~head_free;
+  // PRESENTED ENTRY
+  logic         [       NUM_CH-1:0]                                       head_can;
+  logic         [       NUM_CH-1:0]                                       second_can;
+  logic         [       NUM_CH-1:0]                                       second_eligible;
+  logic         [       NUM_CH-1:0]                                       present_second;
+  logic         [       NUM_CH-1:0]                                       pres_can;
+  hbc_mem_req_t [       NUM_CH-1:0]                                       pres_req;
+  logic         [       NUM_CH-1:0][PCS_PER_STACK-1:0]                    pres_pc;
+  logic         [       NUM_WR-1:0][       LANE_W-1:0]                    pres_lane;
+  logic         [       NUM_WR-1:0][  LINE_SLOT_W-1:0]                    pres_slot;
+  logic         [PCS_PER_STACK-1:0]                                       credit_ok;
 
-  for (genvar c = 0; c < NUM_CH; c++) begin : g_in
-    assign head_source[c] = spare_valid_q[c] ? spare_req_q[c] : in_req[c];
-    assign head_lane[c]   = head_req_q[c].pc[LANE_W-1:0];
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_window
+    logic [      ENTRIES-1:0] valid;
+    logic                     pop;
+    logic                     second_to_first;
+    logic                     in_to_first;
+    logic                     skid_to_second;
+    logic                     in_to_second;
+    logic                     in_to_skid;
+    logic                     same_pc;
+    logic [PCS_PER_STACK-1:0] in_pc;
+    logic [PCS_PER_STACK-1:0] skid_pc;
+
+    assign valid           = win_valid_q[c];
+    assign in_ready[c]     = !valid[2];
+    assign in_fire[c]      = in_valid[c] && in_ready[c];
+    assign pop             = chan_pop[c];
+
+    // Moves into the head and second positions.
+    assign second_to_first = pop_head[c] && valid[1];
+    assign in_to_first     = in_fire[c] && (!valid[0] || (pop_head[c] && !valid[1]));
+    assign skid_to_second  = pop && valid[2];
+    assign in_to_second    = in_fire[c] && (pop ? valid[1] : (valid[0] && !valid[1]));
+    assign in_to_skid      = in_fire[c] && !pop && valid[1];
+
+    always_comb begin
+      for (int p = 0; p < PCS_PER_STACK; p++) begin
+        in_pc[p]   = (int'(in_req[c].pc) == p);
+        skid_pc[p] = (int'(win_req_q[c][2].pc) == p);
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        head_valid_q[c]  <= 1'b0;
-        spare_valid_q[c] <= 1'b0;
-      end else begin
-        if (head_free[c]) begin
-          head_valid_q[c] <= spare_valid_q[c] || in_fire[c];
-        end
-        if (spare_fill[c] || (spare_valid_q[c] && head_free[c])) begin
-          spare_valid_q[c] <= spare_fill[c];
+        win_valid_q[c] <= '0;
+      end else if (pop || in_fire[c]) begin
+        if (pop) begin
+          win_valid_q[c][0] <= valid[1] || in_fire[c];
+          win_valid_q[c][1] <= valid[2] || (in_fire[c] && valid[1]);
+          win_valid_q[c][2] <= 1'b0;
+        end else begin
+          win_valid_q[c][0] <= 1'b1;
+          win_valid_q[c][1] <= valid[1] || valid[0];
+          win_valid_q[c][2] <= valid[2] || valid[1];
         end
       end
     end
 
     always_ff @(posedge clk) begin
-      if (head_fill[c]) begin
-        head_req_q[c] <= head_source[c];
-        for (int p = 0; p < PCS_PER_STACK; p++) begin
-          head_pc_q[c][p] <= (int'(head_source[c].pc) == p);
-        end
+      if (second_to_first || in_to_first) begin
+        win_req_q[c][0] <= in_to_first ? in_req[c] : win_req_q[c][1];
+        win_pc_q[c][0]  <= in_to_first ? in_pc : win_pc_q[c][1];
       end
-      if (spare_fill[c]) begin
-        spare_req_q[c] <= in_req[c];
+      if (skid_to_second || in_to_second) begin
+        win_req_q[c][1] <= in_to_second ? in_req[c] : win_req_q[c][2];
+        win_pc_q[c][1]  <= in_to_second ? in_pc : skid_pc;
+      end
+      if (in_to_skid) begin
+        win_req_q[c][2] <= in_req[c];
       end
     end
 
+    // The head is presented while it can request. Otherwise the second is presented if it goes
+    // to another PC and, for a write whose head waits for a pool entry, to another lane.
+    assign same_pc           = (win_req_q[c][0].pc == win_req_q[c][1].pc);
+    assign present_second[c] = !head_can[c] && second_eligible[c];
+    assign pres_can[c]       = head_can[c] || (present_second[c] && second_can[c]);
+    assign pres_req[c]       = present_second[c] ? win_req_q[c][1] : win_req_q[c][0];
+    assign pres_pc[c]        = present_second[c] ? win_pc_q[c][1] : win_pc_q[c][0];
+    assign pop_head[c]       = pop && !present_second[c];
+
     if (c % 2 == 1) begin : g_write
-      always_ff @(posedge clk) begin
-        if (head_fill[c]) begin
-          head_line_q[c/2] <= spare_valid_q[c] ? spare_line_q[c/2] : in_line[c];
+      localparam int unsigned W = c / 2;
+      logic [     LANE_W-1:0] head_lane;
+      logic [     LANE_W-1:0] second_lane;
+      logic [    ENTRIES-1:0] slot_used;
+      logic [LINE_SLOT_W-1:0] free_slot;
+
+      assign head_lane = win_req_q[c][0].pc[LANE_W-1:0];
+      assign second_lane = win_req_q[c][1].pc[LANE_W-1:0];
+
+      assign head_can[c]        = valid[0] && ((win_pc_q[c][0] & credit_ok) != '0) &&
+          pool_free_valid[head_lane];
+      assign second_can[c]      = valid[1] && ((win_pc_q[c][1] & credit_ok) != '0) &&
+          pool_free_valid[second_lane];
+      assign second_eligible[c] = valid[1] && !same_pc &&
+          (pool_free_valid[head_lane] || (head_lane != second_lane));
+      assign pres_lane[W] = present_second[c] ? second_lane : head_lane;
+      assign pres_slot[W] = present_second[c] ? win_slot_q[W][1] : win_slot_q[W][0];
+
+      // A line is written once into a free slot and stays there until its entry is admitted.
+      // The skid is empty whenever a line arrives, so one of the three slots is free.
+      always_comb begin
+        slot_used = '0;
+        for (int k = 0; k < 2; k++) begin
+          if (valid[k]) begin
+            slot_used[win_slot_q[W][k]] = 1'b1;
+          end
         end
-        if (spare_fill[c]) begin
-          spare_line_q[c/2] <= in_line[c];
+        free_slot = '0;
+        for (int s = ENTRIES - 1; s >= 0; s--) begin
+          if (!slot_used[s]) begin
+            free_slot = LINE_SLOT_W'(s);
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (in_fire[c]) begin
+          line_slot_q[W][free_slot] <= in_line[c];
+        end
+        if (second_to_first || in_to_first) begin
+          win_slot_q[W][0] <= in_to_first ? free_slot : win_slot_q[W][1];
+        end
+        if (skid_to_second || in_to_second) begin
+          win_slot_q[W][1] <= in_to_second ? free_slot : win_slot_q[W][2];
+        end
+        if (in_to_skid) begin
+          win_slot_q[W][2] <= free_slot;
         end
       end
     end else begin : g_read
       logic unused_line;
-      assign unused_line = ^in_line[c];
+
+      assign unused_line        = ^in_line[c];
+      assign head_can[c]        = valid[0] && ((win_pc_q[c][0] & credit_ok) != '0);
+      assign second_can[c]      = valid[1] && ((win_pc_q[c][1] & credit_ok) != '0);
+      assign second_eligible[c] = valid[1] && !same_pc;
     end
   end
 
   // PC CREDITS
-  logic [PCS_PER_STACK-1:0]               credit_ok;
   logic [PCS_PER_STACK-1:0][CREDIT_W-1:0] credit_cnt_q;
   logic [PCS_PER_STACK-1:0]               pc_take;
 
@@ -125,8 +212,7 @@ module hbc_stack_router
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       for (int w = 0; w < NUM_WR; w++) begin
-        lane_request[l][w] = head_valid_q[2*w+1] && (int'(head_lane[2*w+1]) == l) &&
-            ((head_pc_q[2*w+1] & credit_ok) != '0) && pool_free_valid[l];
+        lane_request[l][w] = pres_can[2*w+1] && (int'(pres_lane[w]) == l);
       end
     end
   end
@@ -151,7 +237,7 @@ module hbc_stack_router
   always_comb begin
     for (int p = 0; p < PCS_PER_STACK; p++) begin
       for (int c = 0; c < NUM_CH; c++) begin
-        pc_request[p][c] = head_valid_q[c] && head_pc_q[c][p] && credit_ok[p];
+        pc_request[p][c] = pres_can[c] && pres_pc[c][p];
         if (c % 2 == 1) begin
           pc_request[p][c] = pc_request[p][c] && lane_grant[p%NUM_LANES][c/2];
         end
@@ -174,10 +260,10 @@ module hbc_stack_router
   end
 
   always_comb begin
-    head_pop = '0;
+    chan_pop = '0;
     pc_write = '0;
     for (int p = 0; p < PCS_PER_STACK; p++) begin
-      head_pop = head_pop | pc_grant[p];
+      chan_pop = chan_pop | pc_grant[p];
       for (int c = 1; c < NUM_CH; c += 2) begin
         pc_write[p] = pc_write[p] || pc_grant[p][c];
       end
@@ -193,15 +279,15 @@ module hbc_stack_router
 
   // ENQUEUE REQUEST FORMATION
   hbc_pc_req_t [PCS_PER_STACK-1:0] enq_req_next;
-  hbc_pc_req_t [       NUM_CH-1:0] head_pc_req;
+  hbc_pc_req_t [       NUM_CH-1:0] pres_pc_req;
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
-      head_pc_req[c].is_write = head_req_q[c].is_write;
-      head_pc_req[c].bank     = head_req_q[c].bank;
-      head_pc_req[c].row      = head_req_q[c].row;
-      head_pc_req[c].col      = head_req_q[c].col;
-      head_pc_req[c].tag      = (c % 2 == 1) ? '0 : {DEST_W'(c / 2), head_req_q[c].tag};
+      pres_pc_req[c].is_write = pres_req[c].is_write;
+      pres_pc_req[c].bank     = pres_req[c].bank;
+      pres_pc_req[c].row      = pres_req[c].row;
+      pres_pc_req[c].col      = pres_req[c].col;
+      pres_pc_req[c].tag      = (c % 2 == 1) ? '0 : {DEST_W'(c / 2), pres_req[c].tag};
     end
   end
 
@@ -209,7 +295,7 @@ module hbc_stack_router
     for (int p = 0; p < PCS_PER_STACK; p++) begin
       enq_req_next[p] = '0;
       for (int c = 0; c < NUM_CH; c++) begin
-        enq_req_next[p] = enq_req_next[p] | (pc_grant[p][c] ? head_pc_req[c] : '0);
+        enq_req_next[p] = enq_req_next[p] | (pc_grant[p][c] ? pres_pc_req[c] : '0);
       end
       if (pc_write[p]) begin
         enq_req_next[p].tag = QTAG_W'(pool_free_idx[p%NUM_LANES]);
@@ -229,7 +315,7 @@ module hbc_stack_router
       pool_wr_valid <= '0;
     end else begin
       pc_enq_valid  <= pc_take;
-      adm_valid     <= head_pop;
+      adm_valid     <= chan_pop;
       pool_wr_valid <= pool_alloc;
     end
   end
@@ -241,9 +327,9 @@ module hbc_stack_router
       end
     end
     for (int c = 0; c < NUM_CH; c++) begin
-      if (head_pop[c]) begin
-        adm_tag[c]     <= head_req_q[c].tag;
-        adm_epoch_q[c] <= head_req_q[c].epoch;
+      if (chan_pop[c]) begin
+        adm_tag[c]     <= pres_req[c].tag;
+        adm_epoch_q[c] <= pres_req[c].epoch;
       end
     end
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -253,8 +339,8 @@ module hbc_stack_router
       end
     end
     for (int w = 0; w < NUM_WR; w++) begin
-      if (head_pop[2*w+1]) begin
-        line_out_q[w] <= head_line_q[w];
+      if (chan_pop[2*w+1]) begin
+        line_out_q[w] <= line_slot_q[w][pres_slot[w]];
       end
     end
   end
@@ -274,10 +360,10 @@ module hbc_stack_router
     for (int e = 0; e < 2; e++) begin
       epoch_busy[e] = 1'b0;
       for (int c = 0; c < NUM_CH; c++) begin
-        epoch_busy[e] = epoch_busy[e] ||
-            (head_valid_q[c] && (head_req_q[c].epoch == 1'(e))) ||
-            (spare_valid_q[c] && (spare_req_q[c].epoch == 1'(e))) ||
-            (adm_valid[c] && (adm_epoch_q[c] == 1'(e)));
+        epoch_busy[e] = epoch_busy[e] || (adm_valid[c] && (adm_epoch_q[c] == 1'(e)));
+        for (int k = 0; k < ENTRIES; k++) begin
+          epoch_busy[e] = epoch_busy[e] || (win_valid_q[c][k] && (win_req_q[c][k].epoch == 1'(e)));
+        end
       end
     end
   end
