@@ -120,16 +120,36 @@ Stack router
 ------------
 
 Each stack has one router with an input per requester channel (10 in the large build, 6 in the
-small). Each cycle it admits at most one request into each PC queue, and a write also takes an entry
-of its lane's write pool and that lane's write port. Credit counters for every PC queue and the
-registered free-entry offer of every pool keep ready signals from crossing the stack
-combinationally. Each channel is served in order, so per-source order to any one PC is kept. The
-router has an input register, an allocation stage and an output register.
+small). Each cycle it admits at most one request into each PC queue and at most one from each
+channel, and a write also takes an entry of its lane's write pool and that lane's write port.
+Credit counters for every PC queue and the registered free-entry offer of every pool keep ready
+signals from crossing the stack combinationally. The router has an input window per channel, an
+allocation stage and an output register.
 
-Each channel has a head register and a spare, with the head's PC decoded one-hot when it is loaded.
-Allocation first picks one write channel per lane, round-robin, then one channel per PC queue. The
-enqueue, the admission notice and the pool write leave the output register together, two cycles
-after the input handshake.
+Each channel holds up to three requests in arrival order: the head, the second and a skid
+register. Only the head and the second can be admitted. The input ready is the registered
+emptiness of the skid, which catches the request that arrives in the cycle the ready falls. When
+an entry leaves, the entries behind it move up in the same cycle, so a channel admitted once per
+cycle never loses a cycle to its registered ready. The PCs of the head and the second are decoded
+one-hot when they are loaded. A write line is stored once, in one of three slots per channel, and
+the entry carries its slot index, so the line does not move with its entry.
+
+The head can request when its PC has credit and, for a write, its lane offers a free pool entry.
+While it can, the channel presents the head to the arbiters. Otherwise the channel presents the
+second entry if it targets another PC and, when the head waits for its lane's pool entry, another
+lane. The choice is made from registered state only (credit counters, pool offers and the window
+registers), so allocation remains one arbitration round. A head that can request is never passed,
+and one that loses arbitration waits only for round robin. Allocation first picks one write
+channel per lane, round-robin, then one channel per PC queue, and both arbiters move only on a
+transfer. The enqueue, the admission notice and the pool write leave the output register
+together, two cycles after the input handshake of a request that is admitted at once.
+
+A line maps to exactly one PC and a request only ever passes a head of another PC, so a channel's
+requests to one PC are admitted in arrival order and same-line order holds. Requests of one
+channel to different PCs can be admitted out of order, and no consumer of the admission notices
+depends on that order. The ingress counts admitted lines per burst tag and lines in flight, the
+migration engine marks each copy write done by its own tag, and the fence waits on the epoch
+occupancy, which covers every window entry and the output register.
 
 Pseudo-channel scheduler
 ------------------------
