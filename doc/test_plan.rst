@@ -225,6 +225,61 @@ test adds to these checks.
    * - p99 latency at partial load, reported only
      - perf_half, refresh_spread
      - p99 with hot refresh against refresh off at 0.5, 0.4 and 0.7 load
+   * - page policy of the measurements
+     - perf_full, perf_half, perf_half_p99, refresh_spread, refresh_spread_p99, rate_cap
+     - the policy named in the result line, SCHED_CTRL bit 31 read back after it is set, and the same
+       setting in both runs of a pair
+   * - stack router window, one PC held full
+     - router_hot_pc (known failure without the window)
+     - other-PC reads against the reference run and other-PC writes against the bound of Router
+       window, the premise that hot writes are offered at twice the hot PC's rate or more
+   * - extent and owner writes with a PC held full
+     - router_hot_fence
+     - every fenced write completes, at least half of them wait for lines in flight, and a granule
+       in use is revoked while hot heads wait
+   * - reset with a PC held full
+     - router_hot_reset
+     - at least half a queue of hot writes queued at each reset (B count less WRs on the hot PC),
+       then a full round against the model
+   * - migration through a full PC
+     - router_hot_mig (``dv/top_mig``)
+     - the migration ends as loaded with copies on the hot PC, read-back of the region, and
+       enough host traffic during the copy
+
+Router window
+~~~~~~~~~~~~~
+
+The router tests hold one PC full with single-line traffic from every port. Each read is sent to one
+bank of the hot PC with chance 1/k (k is read_spacing), and each write with chance 1/4, always at a
+row not in use, so every hot access needs a PRE and an ACT. The rest goes uniformly to PCs outside the
+hot PC's lane (PC index mod 8 on the hot stack), because a lane's write pool is shared and the hot
+writes can take all of it. Hot lines use ID 7 and the others IDs 0 to 6, so a hot read holds up no
+other R. The hot writes are offered well above what one bank can serve, so the write channels hold
+the PC full.
+
+The bound comes from the window rule and the round-robin admission of a PC.
+
+* A hot head is admitted by the N-th credit of the hot PC after it arrives, with N the number of host
+  channels (8 in the large build, 4 in the small). A credit returns with each column command of the
+  hot PC. For an arrival between two column commands we take w as the time from the earlier one to
+  the N-th after it, plus 4 cycles for the credit return and the router.
+* A hot line and the n - 1 lines up to the next hot one form a group, with n geometric of mean k.
+  Lines are fed at the offered load L per cycle. While the head waits, later lines to other PCs are
+  admitted past it, and the channel stops only when the next hot line is the second entry, n / L
+  cycles after the head. A group therefore takes at most max(w, n / L) cycles.
+* With q = 1 - 1/k, c = wL and m = floor(c), E[max(w, n / L)] = w + q^m (k + m - c) / L.
+* The test averages this over every cycle of the window, from the column commands it saw, and
+  takes the share s = (k / L) / E. Other-PC reads must reach s times the rate of a reference run that
+  repeats the same lines with the hot slots left empty and the writes offered at the rate the hot
+  run reached. Other-PC writes must reach (4 - 1) / E with k = 4 and the write load.
+
+k is set from the second half of the warmup to 2LN / r, with r the hot PC's column commands per
+cycle, which is twice the mean wait bound. A single head instead loses about its whole wait at
+every hot read, and without the window the small build reached 0.88 to 0.91 of the reference
+against shares of 0.89 to 0.90, and the large build 0.83 to 0.90 against 0.90. Under a lasting
+overload a channel's rate is fixed by its share of the hot PC whatever the window does, because
+its lines to one PC keep their order, so only the read channels, whose hot share the PC can serve,
+show the window.
 
 Outcomes where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -135,7 +135,7 @@ bool RegModel::write(uint32_t addr, uint32_t data, bool& known, uint64_t cycle) 
   } else if (addr == 0x184) {
     ref_limits = data & 0xF0F;
   } else if (addr == 0x188) {
-    sched_ctrl = data & 0x03FF1F1F;
+    sched_ctrl = data & 0x83FF1F1F;
   } else if (addr == 0x200) {
     therm_ctrl = data & 0xFFFF;
   } else if (addr == 0x204) {

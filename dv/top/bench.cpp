@@ -18,6 +18,20 @@ std::string hex(uint64_t value) {
 
 }  // namespace
 
+BenchOptions& bench_options() {
+  static BenchOptions options;
+  return options;
+}
+
+void parse_bench_args(int argc, char** argv) {
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    if (arg.rfind("+idle_close=", 0) == 0) bench_options().idle_close = arg.substr(12) != "0";
+  }
+}
+
+const char* page_policy() { return bench_options().idle_close ? "page policy idle close" : "page policy open"; }
+
 std::vector<ExtraTest>& extra_tests() {
   static std::vector<ExtraTest> tests;
   return tests;
@@ -357,6 +371,7 @@ void TopBench::assert_reset() {
   tlm.reset();
   tlm.regs.reset();
   for (bool& ready : phy_ready) ready = false;
+  tlm.regs.phy_ready_any = false;
   timing = HbmTiming::defaults();
   trefi = 1560;
   hot_threshold = 192;
@@ -389,6 +404,13 @@ void TopBench::power_up(const std::function<void()>& before_phy_ready) {
   run(8);
   release_reset();
   run(6);
+
+  // SCHED_CTRL is locked, so the page policy goes in while every PHY is low.
+  if (bench_options().idle_close) {
+    apb_write(0x188, tlm.regs.sched_ctrl | 0x80000000u);
+    apb_read(0x188);
+    apb_sync();
+  }
   if (before_phy_ready) {
     before_phy_ready();
     apb_sync();

@@ -60,6 +60,14 @@ struct TrafficMix {
 
 class TopBench;
 
+// Options taken from the command line, the same for every bench a test builds.
+struct BenchOptions {
+  bool idle_close = false;  // SCHED_CTRL bit 31 set at every bring-up
+};
+BenchOptions& bench_options();
+void parse_bench_args(int argc, char** argv);
+const char* page_policy();
+
 // Tests that live outside the bench's own test file register here, so each binary runs them next
 // to its own list. builds is a mask (1 large, 2 small).
 struct ExtraTest {

@@ -596,11 +596,13 @@ void spread_pair(TopBench& tb, double load, bool p99_checked, std::vector<std::s
 // refresh_spread_p99 runs the same pairs with the p99 figure checked. Its miss at 0.4 load is
 // listed as a known issue, and refresh_spread still fails on any other fault.
 void test_refresh_spread(TopBench& tb, std::vector<std::string>& notes) {
+  notes.push_back(page_policy());
   spread_pair(tb, 0.4, false, notes);
   spread_pair(tb, 0.7, false, notes);
 }
 
 void test_refresh_spread_p99(TopBench& tb, std::vector<std::string>& notes) {
+  notes.push_back(page_policy());
   spread_pair(tb, 0.4, true, notes);
   spread_pair(tb, 0.7, true, notes);
 }

@@ -15,16 +15,19 @@ extra=""
 [ "$long" = "1" ] && extra="+long"
 
 # TEST LIST
-# Each line is a test name, its seed and the builds it runs in.
+# Each line is a test name, its seed, the builds it runs in and any plusargs for the bench. An entry
+# is known by its log name, which adds the plusargs to the name and seed.
 entries=()
-while read -r name seed builds; do
+while read -r name seed builds options; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ ",$builds," == *",$build,"* ]] || continue
-  entries+=("$name $seed")
+  tag="$name.$seed"
+  for option in $options; do tag="$tag.${option#+}"; done
+  entries+=("$tag $name $seed${options:+ $options}")
 done <"$list"
 
 printf '%s\n' "${entries[@]}" | xargs -P "$jobs" -L 1 bash -c \
-  '"$0" +test="$1" +seed="$2" '"$extra"' >"'"$logs"'/$1.$2.log" 2>&1; echo "exit $?" >>"'"$logs"'/$1.$2.log"' "$binary"
+  '"$0" +test="$2" +seed="$3" "${@:4}" '"$extra"' >"'"$logs"'/$1.log" 2>&1; echo "exit $?" >>"'"$logs"'/$1.log"' "$binary"
 
 passed=0
 failed=0
@@ -35,8 +38,8 @@ if [ -n "$selftest" ]; then
   failed=$((failed + $(grep -c '^FAIL ' "$logs/selftest.log")))
 fi
 for entry in "${entries[@]}"; do
-  name=${entry%% *}
-  log=$logs/${entry// /.}.log
+  read -r tag name _ <<<"$entry"
+  log=$logs/$tag.log
   if grep -qE '^PASS ' "$log"; then
     grep -E '^PASS ' "$log"
     grep -E '^  (MET|MISSED) ' "$log"

@@ -1163,6 +1163,7 @@ void report_perf(TopBench& tb, const char* title, bool met, bool checked, const 
 }
 
 void test_perf(TopBench& tb, TestResult& result, double load, bool p99_checked) {
+  result.notes.push_back(page_policy());
   std::vector<std::string> problems;
   const std::string label = load >= 1.0 ? "full" : "half";
   PerfRun hot = perf_run("perf_" + label, tb.seed, true, load, problems);
@@ -1261,6 +1262,7 @@ const std::vector<TestEntry>& registry() {
 int main(int argc, char** argv) {
   std::string only;
   uint64_t seed = 1;
+  parse_bench_args(argc, argv);
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
     if (arg.rfind("+test=", 0) == 0) only = arg.substr(6);

@@ -17,7 +17,7 @@ VROOT   := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
 
 COMMON  := $(ROOT)/dv/common
 SOURCES := $(ROOT)/dv/top_mig/mig_tests.cpp $(ROOT)/dv/top_mig/review_mig_tests.cpp $(ROOT)/dv/top_mig/feature_mig_tests.cpp \
-           $(ROOT)/dv/top_mig/meet_mig_tests.cpp \
+           $(ROOT)/dv/top_mig/meet_mig_tests.cpp $(ROOT)/dv/top_mig/router_mig_tests.cpp \
            $(ROOT)/dv/top_mig/mig_helpers.cpp $(ROOT)/dv/top/bench.cpp \
            $(COMMON)/tlm.cpp $(COMMON)/axi_burst.cpp $(COMMON)/axi_agent.cpp $(COMMON)/hbm_model.cpp \
            $(COMMON)/coverage_dump.cpp

@@ -747,6 +747,7 @@ RateRun rate_run(uint64_t seed, bool migrate, bool host_traffic, std::vector<std
 }
 
 void test_rate_cap(TopBench& tb, TestResult& result) {
+  result.notes.push_back(page_policy());
   std::vector<std::string> problems;
   RateRun idle = rate_run(tb.seed, true, false, problems);
   RateRun plain = rate_run(tb.seed, false, true, problems);
@@ -994,6 +995,7 @@ const std::vector<TestEntry>& registry() {
 int main(int argc, char** argv) {
   std::string only;
   uint64_t seed = 1;
+  parse_bench_args(argc, argv);
   const int build = kNumStacks > 1 ? kLarge : kSmall;
   const std::string prefix = build == kLarge ? "top_mig_" : "top_mig_small_";
   for (int i = 1; i < argc; i++) {

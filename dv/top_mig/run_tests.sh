@@ -11,15 +11,18 @@ mkdir -p "$logs"
 rm -f "$logs"/*.log
 
 # TEST LIST
+# As in dv/top, an entry may end in plusargs for the bench, and they are part of its log name.
 entries=()
-while read -r name seed builds; do
+while read -r name seed builds options; do
   [[ -z "$name" || "$name" == \#* ]] && continue
   [[ ",$builds," == *",$build,"* ]] || continue
-  entries+=("$name $seed")
+  tag="$name.$seed"
+  for option in $options; do tag="$tag.${option#+}"; done
+  entries+=("$tag $name $seed${options:+ $options}")
 done <"$list"
 
 printf '%s\n' "${entries[@]}" | xargs -P "$jobs" -L 1 bash -c \
-  '"$0" +test="$1" +seed="$2" >"'"$logs"'/$1.$2.log" 2>&1; echo "exit $?" >>"'"$logs"'/$1.$2.log"' "$binary"
+  '"$0" +test="$2" +seed="$3" "${@:4}" >"'"$logs"'/$1.log" 2>&1; echo "exit $?" >>"'"$logs"'/$1.log"' "$binary"
 
 # SUMMARY
 prefix=top_mig_
@@ -27,8 +30,8 @@ prefix=top_mig_
 passed=0
 failed=0
 for entry in "${entries[@]}"; do
-  name=${entry%% *}
-  log=$logs/${entry// /.}.log
+  read -r tag name _ <<<"$entry"
+  log=$logs/$tag.log
   if grep -qE '^PASS ' "$log"; then
     grep -E '^PASS ' "$log"
     grep -E '^  (MET|MISSED) ' "$log"

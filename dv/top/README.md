@@ -20,7 +20,10 @@ make -C dv/top selftest                 # TLM and burst rules in pure C++
 ```
 
 The build goes to `build/top/<build>/`. Tests and their fixed seeds are listed in
-`dv/tests/cases/top_tests.txt`, and the runner starts them in parallel (`JOBS`, default `nproc`). Each
+`dv/tests/cases/top_tests.txt`, and the runner starts them in parallel (`JOBS`, default `nproc`).
+An entry may end in plusargs for the bench, which become part of its log name. `+idle_close=1`
+sets SCHED_CTRL bit 31 (idle row close) at every bring-up of every bench the test builds, while
+the PHYs are low, and reads it back. Each
 test prints a PASS or FAIL line, and the run ends with `N passed, N failed`. One test can be run
 by hand:
 
@@ -89,3 +92,11 @@ the small build with its bandwidth check.
 | perf_half_p99 | as perf_half | p99 hot no more than 15% above p99 off (known failure in the large build) | |
 | refresh_spread | 0.4 and 0.7 reads and half as many writes per port per cycle | banks of one PC inside tRFCpb at once, over every run from power-up, against the bound in Refresh of the interface specification, and 1,000 reads or more per run | p99 hot against off, banks refreshing in the window, read waits on refreshing banks |
 | refresh_spread_p99 | as refresh_spread | as refresh_spread, and p99 hot no more than 15% above p99 off at both loads (known failure in the large build) | |
+
+Every measurement names its page policy in its result line, and both runs of a pair use it.
+
+`router_hot_pc` holds one PC full and checks the rate of the other PCs' traffic against the bound
+of Router window in `doc/test_plan.rst`, with a reference run of the same lines and no hot PC. It
+reports the R and W lines per cycle of every port to other PCs and to the hot PC, and the hot PC's
+column commands per cycle. `router_hot_fence` and `router_hot_reset` run EXTENT and OWNER writes
+and resets under the same traffic.

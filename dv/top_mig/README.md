@@ -28,7 +28,8 @@ The model and the testbench are built apart under `build/top_mig/<build>/`, so a
 does not verilate the RTL again. The tests and their seeds are listed in
 `dv/tests/cases/top_mig_tests.txt`. Each prints `PASS <name>` or `FAIL <name> <reason>`, and the
 run ends with `N passed, N failed`. Names carry the prefix `top_mig_` in the large build and
-`top_mig_small_` in the small build.
+`top_mig_small_` in the small build. An entry's plusargs, such as `+idle_close=1`, are passed as in
+`dv/top`.
 
 ## Tests
 
@@ -50,6 +51,7 @@ run ends with `N passed, N failed`. Names carry the prefix `top_mig_` in the lar
 | auto_no_slot | large | CTRL[1] set with stack 0 hot, region 0 with no free slot on stack 1 and region 1 with eight | region 1 reaches the table of two rebalancer steps, region 0 unchanged, INT_STATUS[3] and irq, CNT_MIG_LINES |
 | write_twice | both | every line of 8 moving buckets (4 in the small build) written twice across the migration, bytes 0 to 39 and then 24 to 63, the second after the first one's B | read-back of the whole region |
 | first_line_hammer | both | three migrations that each move bucket 0, its neighbours 1 and 2 (and 3 in the large build) and one more. Port 0 keeps line 0 busy from 300 to 800 cycles before each start until 300 to 600 cycles after its end, with full and partial writes, narrow, WRAP and FIXED bursts, INCR and WRAP bursts over lines 0 to 7 with IDs 0 to 3, and reads | at least 10 write handshakes to line 0 before, during and after each migration, every read against the model, read-back of lines 0 to 7 and the moving buckets after each round and of the region at the end, the migration properties on line 0 |
+| router_hot_mig | both | region 0 of 2048 lines moves 4 buckets (3 in the large build) at MIG_RATE 128 while port 1 (and port 2) hold the PC of the first bucket's old location full and port 0 runs random traffic on the region | MIG_STATUS, INT_STATUS[1], CNT_MIG_LINES, TABLE and STAGING, read-back of the region, copies on the hot PC |
 | end_edges | both | one bucket of a 1024-line region moves at MIG_RATE 1023, replayed from the same seed in new benches that differ only in their register accesses near the end, on an enabled and on a disabled MIG_REGION | TABLE, MIG_STATUS and INT_STATUS read back to back with both parities give the swap edge w, the busy clear at w + 2 and bit 1 at w + 3; STAGING, MIG_REGION, MIG_CTRL, REGION_CFG and TABLE writes ending at every edge from w - 1 to w + 4 are refused up to w + 2 and taken after; the column commands of every run must match |
 
 swap_tail and swap_stream sweep host writes across the table swap. swap_stream also leaves host
