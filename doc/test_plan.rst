@@ -230,7 +230,7 @@ test adds to these checks.
      - the policy named in the result line, SCHED_CTRL bit 31 read back after it is set, and the same
        setting in both runs of a pair
    * - stack router window, one PC held full
-     - router_hot_pc (known failure without the window)
+     - router_hot_pc
      - other-PC reads against the reference run and other-PC writes against the bound of Router
        window, the premise that hot writes are offered at twice the hot PC's rate or more
    * - extent and owner writes with a PC held full
@@ -275,8 +275,9 @@ The bound comes from the window rule and the round-robin admission of a PC.
 
 k is set from the second half of the warmup to 2LN / r, with r the hot PC's column commands per
 cycle, which is twice the mean wait bound. A single head instead loses about its whole wait at
-every hot read, and without the window the small build reached 0.88 to 0.91 of the reference
-against shares of 0.89 to 0.90, and the large build 0.83 to 0.90 against 0.90. Under a lasting
+every hot read. Without the window the small build reached 0.88 to 0.91 of the reference against
+shares of 0.89 to 0.90 (seeds 601 and 602), and the large build 0.83 to 0.90 against 0.90. With
+the window the small build reached 0.92 to 0.99 against the same shares. Under a lasting
 overload a channel's rate is fixed by its share of the hot PC whatever the window does, because
 its lines to one PC keep their order, so only the read channels, whose hot share the PC can serve,
 show the window.
