@@ -6,8 +6,10 @@ They worked concrete cases through it and reported the faults below, each with i
 plan was fixed as stated before the RTL was written. Rows 24 to 29 come from the same review of the
 restructured scheduler and refresh slice (open rows, the per-bank precharge rule, write batches and
 round-robin refresh) and of its cell budget, made while that RTL was built, with the RTL at hand to
-confirm each case, and the RTL was fixed after them. The last column names the test or run that
-covers the finding. Test names are those printed by ``make test`` unless a make target is named.
+confirm each case, and the RTL was fixed after them. Rows 33 to 36 come from a review of the
+small-build throughput change (the router window and idle row close) by a reviewer who had the
+requirements, the plan and the specification, before that RTL was written. The last column names the
+test or run that covers the finding. Test names are those printed by ``make test`` unless a make target is named.
 
 .. list-table::
    :header-rows: 1
@@ -195,3 +197,23 @@ against the RTL of that time. The last column names what covers it now.
      - medium
      - The fix of row 31. Each history entry is marked while no later ACT of its bank is in the history, and only a marked entry ends its bank's tRCD.
      - sched_rcd_raised (both builds, four rounds with a forced refresh in tRCD), assertions a_rcd_newest and a_rcd_newest_marked
+   * - 33
+     - Idle close rides on the refresh slice's request path. An idle PRE that loses the row bus stops the scan and ends the run, and one that goes out puts the refresh pointer on its bank, so that bank is refreshed again while idle banks that owe a refresh are passed over. Runs become rare, a lap takes more than 16 cycles and the forced refresh time F no longer holds.
+     - high
+     - Idle close is a request of its own, decided in every cycle and dropped when it loses the row bus. The refresh slice never sees it, so it never holds the scan, ends a run or moves the pointer. It is blocked during a forced refresh, reset recovery and while the PHY is not ready.
+     - idle_close_refresh_hot (both builds, REFpb order against the pointer model, REFab rule and both refresh bounds for every bank), assertions a_idle_no_refresh, a_idle_pointer_kept and a_idle_scan_moves, the scheduler proofs with idle close as a free input (``make formal``)
+   * - 34
+     - With idle close gated by the refresh enable, the refresh-off run of a p99 pair runs open page and the refresh-on run closes idle rows, so the pair no longer measures refresh alone.
+     - medium
+     - Idle close has its own field (SCHED_CTRL bit 31) and ignores CTRL bit 0. Both runs of a pair use one setting, and each perf run prints its page policy.
+     - idle_close_refresh_off (both builds), sched_idle_close_quiet, the page policy in the result line of perf_full, perf_half, perf_half_p99, refresh_spread_p99 and the migration rate-cap tests
+   * - 35
+     - A head and a spare behind it are only the skid buffer of a registered ready. While the head is blocked the channel moves at most one request every two cycles, so the window recovers about half of the head-of-line loss.
+     - medium
+     - Two admissible entries with a skid register behind them. The entries behind a leaving one move up in the same cycle, so the window refills at once and the registered ready costs no cycle.
+     - router_hot_pc (both builds, rate of the other PCs' reads with one PC held full), assertions a_window_bound, a_ready_registered, a_adm_order and a_pass_head_blocked, the blocked fraction printed by the router checker
+   * - 36
+     - The idle-close logic sits in all 64 scheduler instances of the large build, whose scheduler already misses its area target.
+     - low
+     - Counted in the scheduler's area, and the build parameter IDLE_CLOSE leaves it out. Both shipped builds keep it, because the register field is part of the interface.
+     - ``make synth-pc``: 10,583 cells with idle close, 10,363 with IDLE_CLOSE 0, against 10,074 before
