@@ -11,12 +11,12 @@ weaknesses we know of, each with its reason. A listed failing test is named in
 
    * - issue
      - reason
-   * - The PC scheduler with its refresh slice is 10,074 cells against the 6,000 target.
-     - This is the fourth structure (14,727, then 11,641, then 8,937, then 10,211, 10,271 after the aged PRE was freed from the bank-group ACT spacings, and 10,074 after tRCD was ended by the newest ACT of each bank, a change that mapped 64 cells larger in the timing unit alone, so the drop is mapping variation). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,125 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. ``doc/architecture.rst`` has the budget with each part measured.
-   * - p99 read latency with hot refresh at partial load in the large build is 27% above refresh off at half load, 34% at 0.4 load and 16% at 0.7 load, against the 15% target.
-     - This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in ``dv/known_failures.txt``. In the small build perf_half_p99 passes (109 against 99 cycles, +10.1%).
-   * - The small build sustains R 0.622 and 0.660 and W 0.311 and 0.329 beats per cycle on its two ports at full load with hot refresh, against the 0.9 and 0.45 target.
-     - small.perf_full fails on it and is listed in ``dv/known_failures.txt``, and its p99 at full load is met (+7.8%). With 8 PCs per port instead of 16, each PC must carry 0.17 lines per cycle, twice the large build's load, with half its queue depth. Probes on a copy of the RTL (not shipped) found the DRAM side far from its limits (row bus 26% busy, ACTs at 0.12 per cycle against 0.5 for tFAW) and the PC queues half full on average, because the stack router serves each channel in order and a PC without queue credit stalls its channel for every PC behind it. A router that let a channel pass a stalled PC reached 0.83 of the target at 16 entries of lookahead, where each 8-entry scheduler saturated at about 0.155 lines per cycle (36 cycles from enqueue to column command, 82% of reads needing their own PRE). A trial with 16-entry queues in the small build gave R 0.83 to 0.85. Meeting the target needs a faster scheduler as well as a router that passes stalled PCs, and neither was built.
+   * - The PC scheduler with its refresh slice is 10,583 cells against the 6,000 target.
+     - Idle row close took it from 10,074 to 10,583 cells, and the build with IDLE_CLOSE 0, where every idle-close term is a constant, maps to 10,363, so the option costs between 220 and 509 cells and the rest is mapping variation that we could not explain (an equivalence check of that build against the RTL before the change did not finish). Before idle close, this was the fourth structure (14,727, then 11,641, then 8,937, then 10,211, 10,271 after the aged PRE was freed from the bank-group ACT spacings, and 10,074 after tRCD was ended by the newest ACT of each bank, a change that mapped 64 cells larger in the timing unit alone, so the drop is mapping variation). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,125 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. ``doc/architecture.rst`` has the budget with each part measured.
+   * - p99 read latency with hot refresh at partial load is 27% above refresh off at half load, 34% at 0.4 load and 16% at 0.7 load in the large build, and 17% at 0.4 load in the small build, against the 15% target.
+     - This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in ``dv/known_failures.txt``. In the small build perf_half_p99 passes (112 against 99 cycles, +13.1%) and the 0.7 point of refresh_spread_p99 passes (+5.8%). Its 0.4 point is 17.0% above on the listed seed, which passed before the router window (+13.3%), but on seeds 1 to 9 it was 15.6% to 20.7% before the window and 10.9% to 19.3% with it, so small.refresh_spread_p99 is listed too. The p99 pairs run with open page. Idle row close lowers p99 with refresh off more than with refresh on (small build: perf_half_p99 +19.5% and refresh_spread_p99 +31.2% and +18.1% with it on), so it does not help this target.
+   * - The small build sustains R 0.735 and 0.741 and W 0.367 and 0.370 beats per cycle on its two ports at full load with hot refresh and idle row close on, against the 0.9 and 0.45 target.
+     - small.perf_full fails on it and is listed in ``dv/known_failures.txt``. Its p99 at full load is met. Two changes were built and measured, and a third was tried. Before them the rates were R 0.622 and 0.660 and W 0.311 and 0.329. The router window (two admissible entries and a skid register per channel) gave R 0.689 and 0.693 with open page, and idle row close took that to 0.735 and 0.741. Each small-build read channel carries both ports' reads to the one stack, so it must be admitted about 0.9 times per cycle, and with 8 PCs per port each 8-entry queue carries twice the large build's load. With the window and idle close, the router checker still counts a read channel blocked in 27% of cycles, and a probe on a copy of the RTL found no admissible entry in about 19% of cycles (both window entries at PCs whose queues are full) and a lost PC arbitration in about 8%. A window of 3, 4 and 8 entries, built on a copy and not shipped, gave R 0.757 to 0.768, 0.781 to 0.787 and 0.800 to 0.807 with idle close, and the depth-4 router mapped to 66,185 cells against 44,140, so the window stays at two. Write watermarks from 2 to 8 and longer write batches gave no gain, and even with tRCD, tRP, tRAS, tRC, tRTW and tWTR at their minimum the rate stayed near 0.82 (probes on copies). The remaining limit is the service rate of the 8-entry schedulers at twice the large build's load per PC, and a faster scheduler was not built.
    * - After a block reset the refresh credits restart at zero, so the DRAM's refresh allowance is not kept across a block reset.
      - The DRAM is not reset, and the block cannot know what it owed before the reset. Refreshes owed then, and those of the reset and its 1,024 recovery cycles, are not paid back, so a bank can pass its postponement allowance and data kept in the DRAM across a block reset can lose its retention margin.
    * - With a tick period under 8 x tRFCpb more forced REFabs occur.
@@ -42,7 +42,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - Equivalent mutants are proved with the equivalence passes of Yosys and a SymbiYosys miter, not with eqy or mcy, which the requirements name.
      - eqy cut the register block into 8,549 partitions and needed about 36 minutes per proof on one core, so rows 33 and 34 could not be proved in CI with it. The passes that eqy itself builds on prove them in 64 to 95 s per build. Row 32 holds only in the block, so its miter assumes that every table entry's stack is below NUM_STACKS, which bound checker assertions check in simulation only (with PWDATA held from the setup to the access phase, as APB requires and ``a_pwdata_after_setup`` checks). The miter's lemmas name the map's stage registers, so a rename in the RTL breaks it until it is updated.
    * - Not every unit has a finished layout on the current RTL, so ``make pnr-report`` fails and release 1.0 is not declared.
-     - ``make pnr-report`` lists every layout of ``syn/pnr/units.txt`` and fails each one that is missing or misses a check. The map's write and migration pipelines, the drain, the stack router at the small build's size and the register block's isolation and tables sub-blocks have no finished layout. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The rebalancer's layout is on the RTL before the start check of review row 22, and the layouts of the ingress read path, the rebalancer and the data lane were made in another build folder that ``make pnr-report`` does not read. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router (70,473 cells large) is laid out at the small build's 16 PCs (35,600 cells). A layout takes one to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
+     - ``make pnr-report`` lists every layout of ``syn/pnr/units.txt`` and fails each one that is missing or misses a check. The map's write and migration pipelines, the drain, the stack router at the small build's size and the register block's isolation and tables sub-blocks have no finished layout. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The rebalancer's layout is on the RTL before the start check of review row 22, and the layouts of the ingress read path, the rebalancer and the data lane were made in another build folder that ``make pnr-report`` does not read. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window (83,434 cells large, 70,473 before) is to be laid out at the small build's 16 PCs (44,140 cells, 35,600 before), and the PC scheduler's layout was made before idle row close, so both are to be laid out again. A layout takes one to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
    * - The gate-level run in Verilator is two-valued.
      - Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run.
    * - The migration map pipeline has no swap tail.
@@ -81,6 +81,16 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - In the small build at seed 405, PCs 0 to 5 issued their first REFpb in one cycle, PCs 6 to 10 followed 16 cycles later and PCs 11 to 15 32 cycles later, despite the pace pulse of each PC being offset by three cycles. The specification allows it, but the stagger is weaker than the pulses suggest.
    * - Some checks of the edge tests where requests meet rest on repeated runs.
      - end_edges finds the swap edge from TABLE reads in runs that replay one stimulus, so the TABLE read edge is checked only against the busy clear and INT_STATUS. reset_apb_edges cannot tell a lost EXTENT write from a reset one, because both read 0, and locked_phy_edge does not check that a new TIM value is used from edge n + 2.
+   * - With idle row close on, the top-level refresh pointer model cannot tell an idle PRE from the PRE that closes a bank for its REFpb.
+     - The PRE is the same on the bus. idle_close_refresh_hot keeps both readings until the next REFpb, so while the bit is set it does not check that the REFpb after a refresh PRE goes to that bank. refresh_round_robin checks it exactly with the bit clear. The scheduler bench's row rules also treat every PRE that is not a refresh command as a queue PRE, which they allow since an idle PRE closes only a row no queued request targets.
+   * - Some idle-close assertions restate the RTL or hold only indirectly.
+     - ``a_idle_field_on`` repeats the enable term. That an idle PRE never ends a refresh run is not asserted on the run itself, and follows from ``a_idle_no_refresh``, because the refresh slice has no idle-close input.
+   * - A write head in the router has no wait bound in cycles.
+     - The checker bounds it in lane allocations (``a_write_lane_wait``) and in cycles only while the head holds its lane grant (``a_write_pc_wait``). A lane grant whose channel loses its PC credit can pass on with no allocation. Read heads are bounded in cycles (``a_read_wait``). The conditions that the second entry target another PC and, for a write, another lane cannot change the choice, because such an entry could not request anyway, so a fault that drops them is not caught.
+   * - The router window tests separate the window from in-order service by a few percent.
+     - Under a lasting overload of one PC a channel's long-run rate is fixed by its share of that PC, so router_hot_pc holds the PC full with writes and checks only the reads of other PCs against a bound from the window rule and a round-robin wait. In-order service missed it by a few percent (0.83 to 0.91 of the reference), and one port reached 0.92 of the reference against 0.99 for the other. router_hot_mig does not assert that a pass happened, which the cover points of the router checker show in ``make coverage`` only. The model handles EXTENT and OWNER writes that revoke, so router_hot_fence lets a port go idle before its granule comes back.
+   * - A migration line waits long behind a PC held full.
+     - Each copy's fence waits for the requests in flight before it, and with one PC full the large build took about 500 cycles per line in router_hot_mig until the hot traffic was cut. No figure of the requirements bounds it, and the rate cap is met.
    * - CI takes 77.4 minutes on two cores, over the half hour it aims at.
      - make test is 48.1 minutes of it, with the large-build top-level benches the longest (22.6 minutes) and the large migration benches next (13.2 minutes), then mutants (17.1 minutes) and formal (7.8 minutes). The run had its two cores to itself, but a layout, ``make synth`` and ``make gate`` ran on the other six, so memory bandwidth was shared. make test grew by 23 tests since the run before (76.4 minutes).
    * - The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads.
