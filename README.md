@@ -24,12 +24,16 @@ clock, 400 MHz, ASAP7.
   as it leaves the ingress, so no host reaches another host's extent, even while software moves a
   granule. EXTENT and OWNER writes complete only once every line checked against the old value is
   in its PC queue. Illegal bursts and revoked lines get DECERR.
+- A stack router per stack with credit-based admission and a two-entry window per requester
+  channel, so a request to another PC passes a head whose PC queue or write pool is full, while
+  each channel's requests to one PC keep their order.
 - Eight regions with 64-entry weighted interleave tables, an XOR PC and bank hash, and live migration
   between tables with per-line holds, an epoch fence and a rate cap.
 - Per-PC scheduler with an age matrix, row-hit-first two-stage selection from the open row of every
   bank, a per-bank precharge rule that never closes a row a queued request needs, an age cap that
   serves the oldest request first, shared bank and bank-group timing checks, read/write batching
-  and clock-gated queue payload.
+  clock-gated queue payload and an optional idle row close (SCHED_CTRL bit 31, off at reset) that
+  precharges open banks no queued request needs.
 - Per-bank refresh round-robin over idle banks, with postpone and pull-in credits, paced REFpb with a
   different phase in each PC, doubled rate above the hot threshold, and forced all-bank refresh when
   a bank reaches its postponement limit. After a
@@ -88,15 +92,15 @@ counted.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| R beats per cycle per port, random 64 B, 2:1, all ports, hot refresh, 10,000 cycles after 2,500 of warm-up | 0.9 or more | 0.919 to 0.923; small build 0.622 and 0.660 (missed, listed) | `make test` (perf_full, both builds) |
-| W beats per cycle per port, same run | 0.45 or more | 0.459 to 0.461, with 1.71 WRs per write batch on average (1.54 to 1.87 per PC); small build 0.311 and 0.329 (missed, listed), with 1.76 WRs per write batch (1.60 to 1.95 per PC) | `make test` (perf_full, both builds) |
-| p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 232 against 246 cycles (-5.7%); small build 138 against 128 (+7.8%) | `make test` (perf_full, both builds) |
-| p99 read latency at half load, hot against off | no more than 15% above | 99 against 78 cycles (+26.9%), missed, listed; small build 109 against 99 (+10.1%) | `make test` (perf_half_p99, both builds) |
-| p99 read latency at 0.4 and 0.7 load, hot against off | no more than 15% above | 98 against 73 cycles (+34.2%) at 0.4 load and 104 against 90 (+15.6%) at 0.7 load, both missed, listed | `make test` (refresh_spread_p99) |
+| R beats per cycle per port, random 64 B, 2:1, all ports, hot refresh, 10,000 cycles after 2,500 of warm-up | 0.9 or more | 0.930 to 0.939 with open page; small build 0.735 and 0.741 with idle row close (missed, listed) | `make test` (perf_full, both builds) |
+| W beats per cycle per port, same run | 0.45 or more | 0.465 to 0.469, with 1.72 WRs per write batch on average (1.53 to 1.91 per PC); small build 0.367 and 0.370 (missed, listed), with 1.84 WRs per write batch (1.70 to 2.00 per PC) | `make test` (perf_full, both builds) |
+| p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 238 against 246 cycles (-3.3%); small build 146 against 144 (+1.4%), both runs with idle row close | `make test` (perf_full, both builds) |
+| p99 read latency at half load, hot against off, open page | no more than 15% above | 99 against 78 cycles (+26.9%), missed, listed; small build 112 against 99 (+13.1%) | `make test` (perf_half_p99, both builds) |
+| p99 read latency at 0.4 and 0.7 load, hot against off, open page | no more than 15% above | 98 against 73 cycles (+34.2%) at 0.4 load and 104 against 90 (+15.6%) at 0.7 load, both missed, listed; small build 103 against 88 (+17.0%, missed, listed) and 147 against 139 (+5.8%) | `make test` (refresh_spread_p99, both builds) |
 | copy rate of one migration at the reset rate cap | 10% of one port or less | 0.0867 lines per cycle idle, 0.0444 under full host load; small build, four buckets within its one stack, 0.0847 idle and 0.0359 under load | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
 | host bandwidth lost while that migration runs | 10% of one port or less | R 0.004 beats per cycle summed over the four ports (0.1%), W none (-0.006, within run-to-run noise); small build R 0.039 (3.8%) and W 0.090 (9.9%) summed over its two ports | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
-| PC scheduler with refresh slice, cells | under 6,000 | 10,074 (missed, listed) | `make synth-pc` |
-| PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +774.5 ps | `make synth-pc` |
+| PC scheduler with refresh slice, cells | under 6,000 | 10,583 with idle row close built in, 10,363 without it (missed, listed) | `make synth-pc` |
+| PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +847.9 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 556 of 558 line points (99.6%), 735 of 738 branch points (99.6%) | `make coverage` |
 | cover points hit, none counted in reset | every one | 58 of 58 in the test plan, from the data of the CI run below | `make coverage` |
 | formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 467 s on 2 cores in the CI run below | `make formal` |
@@ -120,7 +124,7 @@ counted.
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
 count differs from that of `make synth-pc`, which uses the flow's own synthesis and is the figure
-against the target. It was run on commit 5835bd3, whose RTL is the current one, in 936 s with two jobs. Paths between units are covered by the 20% input and output
+against the target. It was run on commit 5835bd3, before the router window and idle row close, in 936 s with two jobs, and not again since. With the window, `syn/synth_unit.sh` maps the stack router of the large build to 83,434 cells with +407 ps of slack (70,473 before), so the total and the worst slack above are stale by those changes. Paths between units are covered by the 20% input and output
 delay budget at every unit boundary. The top level adds no logic between units except the OR of the
 four ingress isolation busy flags into the register block. The perf and migration figures are printed in
 `build/test_logs/top_large.log` and `top_mig_large.log`. The two-core CI run had its two cores to itself, while layouts, `make synth` and `make gate` ran on the other six.
@@ -130,10 +134,12 @@ four ingress isolation busy flags into the register block. The perf and migratio
 Every missed target, listed failing test and open weakness is given with its reason in
 `doc/known_issues.rst`. The missed targets are these:
 
-- the PC scheduler with its refresh slice is 10,074 cells against 6,000 (`make synth-pc`),
+- the PC scheduler with its refresh slice is 10,583 cells against 6,000 (`make synth-pc`),
 - p99 read latency with hot refresh at partial load in the large build is 27% above refresh off at
-  half load, 34% at 0.4 load and 16% at 0.7 load, against 15% (`make test`),
-- the small build sustains R 0.622 to 0.660 and W 0.311 to 0.329 beats per cycle per port against
-  0.9 and 0.45 (`make test`),
+  half load, 34% at 0.4 load and 16% at 0.7 load, and 17% at 0.4 load in the small build, against
+  15% (`make test`),
+- the small build sustains R 0.735 to 0.741 and W 0.367 to 0.370 beats per cycle per port with
+  idle row close, against 0.9 and 0.45, after the router window and idle row close were built and a
+  deeper window was tried (`make test`),
 - CI takes 77.4 minutes on two cores against the half hour it aims at,
 - not every unit has a finished layout yet, so release 1.0 is not declared (`make pnr-report`).
