@@ -151,6 +151,46 @@ depends on that order. The ingress counts admitted lines per burst tag and lines
 migration engine marks each copy write done by its own tag, and the fence waits on the epoch
 occupancy, which covers every window entry and the output register.
 
+The router checker counts, per channel, the cycles in which the channel holds a request and none
+of its requests is admitted (blocked), and those in which its input is offered a request it does
+not take (backpressure), and prints both at the end of a run. The figures below are from the hot
+run of perf_full with open page (seed 101). The figures before the window come from the RTL before
+it with only the counting added, in a copy outside the repository.
+
+.. list-table::
+   :header-rows: 1
+
+   * - channels
+     - small, before
+     - small, window
+     - large, before
+     - large, window
+   * - port reads, blocked
+     - 0.37
+     - 0.31
+     - 0.03 to 0.04
+     - 0.025 to 0.04
+   * - port reads, backpressure
+     - 0.34
+     - 0.31
+     - about 0.02
+     - 0.001 to 0.008
+   * - port writes, blocked
+     - 0.20 to 0.24
+     - 0.24 to 0.26
+     - about 0.02
+     - 0.02 to 0.03
+   * - port writes, backpressure
+     - 0.14 to 0.18
+     - 0.07 to 0.08
+     - about 0.005
+     - up to 0.004
+
+A small-build read channel must be admitted about 0.9 times per cycle, because both ports' reads go
+to the one stack, so the window recovers little there. Its PC queues run near full, and a read
+channel has no admissible entry in about a fifth of the cycles. Deeper windows were tried on a
+copy (see the known issues) and not kept, because they cost far more area than they returned.
+
 Pseudo-channel scheduler
 ------------------------
 
