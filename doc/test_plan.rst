@@ -712,7 +712,8 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in the ``*_cov.sv`` checkers of ``rtl/chk``,
-bound like the assertion checkers, and the reachability points of the migration property checker.
+bound like the assertion checkers, the pass points of the router checker and the reachability
+points of the migration property checker.
 ``make coverage`` prints each with its hit count, summed over instances and over every bench, unit
 and top-level alike, so a point counts as hit if any bench reaches it. Points marked internal read
 signals inside the unit, and will move with the unit when its internals change.
@@ -838,6 +839,20 @@ signals inside the unit, and will move with the unit when its internals change.
      - the copy write is admitted while a host write to the line waits in the map, and a host write
        leaves the map after the copy
      - ports of the map and the engine
+   * - ``cov_idle_pre``, ``cov_idle_pre_refresh_off``
+     - hbc_pc_sched_cov
+     - an idle PRE on the row bus, and one with refresh disabled
+     - internal (idle-close request)
+   * - ``cov_idle_pre_arrival_drop``, ``cov_idle_pre_then_arrival``
+     - hbc_pc_sched_cov
+     - an idle PRE dropped because a request to its bank arrived in its cycle, and a request to the
+       bank arriving while the idle PRE is on the row bus
+     - internal (idle-close request)
+   * - ``c_pass_port_read``, ``c_pass_port_write``, ``c_pass_mig_write``
+     - hbc_stack_router_chk
+     - a port's read, a port's write and the migration engine's copy write admitted from the second
+       window entry ahead of a head that cannot request
+     - internal (router window)
 
 Results
 -------
