@@ -90,7 +90,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - The router window tests separate the window from in-order service by a few percent.
      - Under a lasting overload of one PC a channel's long-run rate is fixed by its share of that PC, so router_hot_pc holds the PC full with writes and checks only the reads of other PCs against a bound from the window rule and a round-robin wait. In-order service missed it by a few percent (0.83 to 0.91 of the reference), and one port reached 0.92 of the reference against 0.99 for the other. router_hot_mig does not assert that a pass happened, which the cover points of the router checker show in ``make coverage`` only. The model handles EXTENT and OWNER writes that revoke, so router_hot_fence lets a port go idle before its granule comes back.
    * - No test makes the migration engine's copy read pass a blocked head in the router.
-     - The cover point ``c_pass_mig_read`` of the router checker is never hit, so it is not in the test plan's list. The engine has few copy reads in flight and router_hot_mig lands its copies on the held PC only through the copy writes, whose pass point ``c_pass_mig_write`` is hit (4 times).
+     - The cover point ``c_pass_mig_read`` of the router checker is never hit, so it is not in the test plan's list. The engine keeps at most 4 lines of a bucket in flight, so its read channel seldom holds two requests, and no test places a copy read behind one blocked at a full PC. The copy write's pass point ``c_pass_mig_write`` is hit (4 times).
    * - A migration line waits long behind a PC held full.
      - Each copy's fence waits for the requests in flight before it, and with one PC full the large build took about 500 cycles per line in router_hot_mig until the hot traffic was cut. No figure of the requirements bounds it, and the rate cap is met.
    * - CI takes 77.4 minutes on two cores, over the half hour it aims at.
