@@ -76,7 +76,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - Timing register changes with commands in flight are tested for tRCD only.
      - sched_rcd_lowered and sched_rcd_raised change TIM_RCD around open banks. The HBM command model checks every spacing against the register value in force, so it would flag a spacing raised after it started, and no test raises another spacing with commands in flight. Whether the other per-bank counters keep their spacings across a raise was not examined.
    * - The small build's migration test moves 4 buckets, and its host bandwidth loss is close to its bound.
-     - top_mig_small_rate_cap moves 4 buckets where the large build moves 6, because the spare entries of a one-stack table allow no more. It lost W 0.090 beats per cycle against the 0.10 bound on its seed, and 0.002 to 0.074 on seeds 2 to 4 (not in the list).
+     - top_mig_small_rate_cap moves 4 buckets where the large build moves 6, because the spare entries of a one-stack table allow no more. Before the router window it lost W 0.090 beats per cycle against the 0.10 bound on its seed, and 0.002 to 0.074 on seeds 2 to 4 (not in the list). With the window it loses R 0.068 and W 0.052 on its seed.
    * - The PCs of a stack can issue their first REFpbs together after reset.
      - In the small build at seed 405, PCs 0 to 5 issued their first REFpb in one cycle, PCs 6 to 10 followed 16 cycles later and PCs 11 to 15 32 cycles later, despite the pace pulse of each PC being offset by three cycles. The specification allows it, but the stagger is weaker than the pulses suggest.
    * - Some checks of the edge tests where requests meet rest on repeated runs.

@@ -97,8 +97,8 @@ counted.
 | p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 238 against 246 cycles (-3.3%); small build 146 against 144 (+1.4%), both runs with idle row close | `make test` (perf_full, both builds) |
 | p99 read latency at half load, hot against off, open page | no more than 15% above | 99 against 78 cycles (+26.9%), missed, listed; small build 112 against 99 (+13.1%) | `make test` (perf_half_p99, both builds) |
 | p99 read latency at 0.4 and 0.7 load, hot against off, open page | no more than 15% above | 98 against 73 cycles (+34.2%) at 0.4 load and 104 against 90 (+15.6%) at 0.7 load, both missed, listed; small build 103 against 88 (+17.0%, missed, listed) and 147 against 139 (+5.8%) | `make test` (refresh_spread_p99, both builds) |
-| copy rate of one migration at the reset rate cap | 10% of one port or less | 0.0867 lines per cycle idle, 0.0444 under full host load; small build, four buckets within its one stack, 0.0847 idle and 0.0359 under load | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
-| host bandwidth lost while that migration runs | 10% of one port or less | R 0.004 beats per cycle summed over the four ports (0.1%), W none (-0.006, within run-to-run noise); small build R 0.039 (3.8%) and W 0.090 (9.9%) summed over its two ports | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
+| copy rate of one migration at the reset rate cap, open page | 10% of one port or less | 0.0867 lines per cycle idle, 0.0401 under full host load; small build, four buckets within its one stack, 0.0847 idle and 0.0277 under load | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
+| host bandwidth lost while that migration runs | 10% of one port or less | R 0.009 and W 0.004 beats per cycle summed over the four ports (0.2% each); small build R 0.068 (5.8%) and W 0.052 (5.5%) summed over its two ports | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
 | PC scheduler with refresh slice, cells | under 6,000 | 10,583 with idle row close built in, 10,363 without it (missed, listed) | `make synth-pc` |
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +847.9 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 556 of 558 line points (99.6%), 735 of 738 branch points (99.6%) | `make coverage` |
