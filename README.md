@@ -127,7 +127,7 @@ count differs from that of `make synth-pc`, which uses the flow's own synthesis 
 against the target. It was run on commit 5835bd3, before the router window and idle row close, in 936 s with two jobs, and not again since. With the window, `syn/synth_unit.sh` maps the stack router of the large build to 83,434 cells with +407 ps of slack (70,473 before), so the total and the worst slack above are stale by those changes. Paths between units are covered by the 20% input and output
 delay budget at every unit boundary. The top level adds no logic between units except the OR of the
 four ingress isolation busy flags into the register block. The perf and migration figures are printed in
-`build/test_logs/top_large.log` and `top_mig_large.log`. The two-core CI run had its two cores to itself, while layouts, `make synth` and `make gate` ran on the other six.
+`build/test_logs/top_large.log` and `top_mig_large.log`, each with its page policy. The large build's perf_full with idle row close (`+idle_close=1`, run once by hand, not in the test list) gave R 0.928 to 0.937 and W 0.464 to 0.469 beats per cycle, and p99 249 against 256 cycles. The two-core CI run had its two cores to itself, while layouts, `make synth` and `make gate` ran on the other six.
 
 ## Known issues
 
