@@ -74,7 +74,7 @@ test or run that covers the finding. Test names are those printed by ``make test
      - A scheduler with per-bank open-row registers and per-entry age counters comes to about 7,000 cells against 6,000.
      - high
      - An open bit per bank, a new entry's row hit inferred from queued hit entries, and one age counter for the oldest entry.
-     - ``make synth-pc``: 10,074 cells, target missed, listed as a known issue
+     - ``make synth-pc``: 10,583 cells, target missed, listed as a known issue
    * - 12
      - Stage 2 held the lane's cross-PC round-robin and its grant fan-out, about 2.75 ns against 2.5 ns.
      - high
@@ -136,7 +136,7 @@ against the RTL of that time. The last column names what covers it now.
      - The scheduler area budget gave the per-bank state 960 cells. Sixteen 6-bit counters with their loads alone map to 934, so the line was about 260 cells low, and the whole structure came to about 7,800 cells against the 6,000 requirement.
      - high
      - The split was corrected. No structure that keeps every feature and resets all control state was found under 6,000, so the target is listed as missed.
-     - ``make synth-pc`` (10,074 cells)
+     - ``make synth-pc`` (10,583 cells)
    * - 21
      - A host holds RREADY low and sends 140 one-line reads. The interface text held AR until every line of the burst had a tracker entry, so it promised 128 AR handshakes. The port took 135, because three bursts wait in the AR FIFO and the decode register ahead of the tracker, and a line's entry is freed once its beats are in the four-beat R output queue.
      - low
@@ -156,7 +156,7 @@ against the RTL of that time. The last column names what covers it now.
      - The open-row and batch parts of the scheduler were budgeted at 850 cells. An independent recompute from prototypes of each part in this flow found about 1,310, because the enqueue open-row check and the ACT row compare cost 1.5 to 1.8 times their calibration sums in context, and found that the levers listed (binary bank compares, the enqueue registered a cycle later, a duplicated pick register) cannot bring the structure under 6,000 cells.
      - high
      - The budget section was corrected to the measured figures. The target stays listed as missed, with the queue, age matrix and selection as the part that holds it up.
-     - ``make synth-pc`` (10,074 cells)
+     - ``make synth-pc`` (10,583 cells)
    * - 25
      - The oldest entry is an aged miss of bank b and younger aged hits of b keep arriving. Stage 2 prefers a column command, so each time b is ready for a row command an aged hit takes the column bus, and in the next cycle b is masked by that command. With the age cap at 48 or less and refresh off the oldest entry never issues, and with refresh on it waits for the forced refresh.
      - high

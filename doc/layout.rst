@@ -367,8 +367,9 @@ keep-out, left two metal spacing violations on M5 between the clock pin and the 
 beside it. With ``CLOCK_PIN_KEEPOUT=1`` (RTL of commit e41d9f7) it met every check in 11 minutes. The decode is combinational, so its hold figures are those of
 the port delays alone.
 
-The PC scheduler was laid out again on the RTL of commit 3ce1233, which is the scheduler RTL as it
-stands, with tRCD ended by the newest ACT of each bank (review rows 31 and 32). That run took 41
+The PC scheduler was laid out again on the RTL of commit 3ce1233, with tRCD ended by the newest
+ACT of each bank (review rows 31 and 32). That is the scheduler before idle row close, so its
+layout is to be made again on the current RTL. That run took 41
 minutes with 4 threads. The figures of the rest of this paragraph are those of the run before it, on
 the RTL of commit 014edea, with the aged PRE freed from the bank-group ACT spacings (review row 30),
 which had 11,735 cells, 1,683 um², setup +404.3 ps WC and +1,302.0 ps BC and hold +79.5 ps WC and
@@ -433,9 +434,9 @@ The other units have not reached a finished layout:
        detailed routing reached 10 GB and was ended by the kernel's memory limit in its second pass,
        with 3,356 violations left, while other runs shared the machine.
    * - ``hbc_stack_router``, ``hbc_drain``
-     - not started. ``make synth`` maps the stack router to 70,473 cells in the large build, and
-       ``syn/synth_unit.sh`` maps it to 35,600 in the small build, so the router would be laid out
-       at the small build's 16 PCs. The drain (38,075 cells) takes the 512-bit read data of every
+     - not started. With its window, ``syn/synth_unit.sh`` maps the stack router to 83,434 cells
+       in the large build and 44,140 in the small build, so the router would be laid out at the
+       small build's 16 PCs. The drain (38,075 cells) takes the 512-bit read data of every
        lane of both stacks, 11,130 ports, so it needs the pin settings above.
    * - ``hbc_regs_isolation``, ``hbc_regs_tables``
      - not started.
