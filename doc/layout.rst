@@ -358,7 +358,30 @@ Each unit is laid out at the size of the build named in the table.
      - +47.0
      - 0
      - 0
+   * - ``hbc_regs_isolation``
+     - 20,261
+     - 0
+     - 2,280
+     - +547.1
+     - +102.6
+     - +977.2
+     - +47.0
+     - 0
+     - 0
+   * - ``hbc_regs_tables``
+     - 43,554
+     - 0
+     - 5,053
+     - +317.2
+     - +111.1
+     - +906.1
+     - +50.5
+     - 0
+     - 0
 
+The register isolation and tables sub-blocks were laid out on the RTL of commit ef6693f, whose
+RTL of both is the current one, at 30% utilization with the pin settings above and
+``CLOCK_PIN_KEEPOUT=1``. They took 37 and 71 minutes with 4 threads and peaked at 6.9 and 14.3 GB.
 The refresh tick generator was laid out again on the RTL of commit fdb9672, in the build folder
 that ``make pnr-report`` reads. Its first layout, of 334 cells, was made on an earlier RTL of the
 unit. The register decode, APB and control sub-blocks were laid out on the RTL of commit de4d7d0 in 2, 3
@@ -438,8 +461,6 @@ The other units have not reached a finished layout:
        in the large build and 44,140 in the small build, so the router would be laid out at the
        small build's 16 PCs. The drain (38,075 cells) takes the 512-bit read data of every
        lane of both stacks, 11,130 ports, so it needs the pin settings above.
-   * - ``hbc_regs_isolation``, ``hbc_regs_tables``
-     - not started.
 
 
 The register block maps to 71,048 cells in the large build and 56,797 in the small one, because
