@@ -116,15 +116,15 @@ counted.
 | register block sub-blocks, laid out | as above | decode 246 cells, APB 695 cells, control 7,388 cells (938 um², setup +741 ps WC and +1,170 ps BC, hold +84 ps WC and +38 ps BC), regions 8,381 cells (932 um², setup +691 ps WC and +1,090 ps BC, hold +104 ps WC and +47 ps BC), isolation 20,261 cells (2,280 um², setup +547 ps WC and +977 ps BC, hold +103 ps WC and +47 ps BC), tables 43,554 cells (5,053 um², setup +317 ps WC and +906 ps BC, hold +111 ps WC and +51 ps BC), each with 0 DRC and 0 unrouted | `make pnr UNIT=regs_<name>` with the settings of `syn/pnr/units.txt` |
 | small build from X in Icarus, control outputs known after reset | every one | met (541,810 cells with 640 clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 541,810-cell netlist with its clock gates (1,307 cycles in 1.1 s, after a 16.2-minute, 4.1 GB Verilator build) | `make gate` |
-| full large build, cells summed over units | none | 1,955,803 (the ingress 98,994 per port, the PC scheduler 10,945 per PC in this flow's mapping, the register block 71,048) | `make synth` |
-| full large build, worst setup slack of any unit at 400 MHz | 0 or more | +681.4 ps (stack router) | `make synth` |
+| full large build, cells summed over units | none | 1,973,786 (the ingress 98,994 per port, the PC scheduler 10,834 per PC in this flow's mapping, the stack router 83,434 per stack, the register block 70,213) | `make synth` |
+| full large build, worst setup slack of any unit at 400 MHz | 0 or more | +406.8 ps (stack router) | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since 30 tests were added | `bash .ci/run` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 77.4 minutes on 2026-12-20 at commit f5013e9 (393 passed, 0 failed, 3 known failures run), of which make test 48.1 minutes, formal 467 s and mutants 1,028 s | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
 count differs from that of `make synth-pc`, which uses the flow's own synthesis and is the figure
-against the target. It was run on commit 5835bd3, before the router window and idle row close, in 936 s with two jobs, and not again since. With the window, `syn/synth_unit.sh` maps the stack router of the large build to 83,434 cells with +407 ps of slack (70,473 before), so the total and the worst slack above are stale by those changes. Paths between units are covered by the 20% input and output
+against the target. It was run on commit d85503e, with the router window and idle row close, in 707 s with two jobs. Paths between units are covered by the 20% input and output
 delay budget at every unit boundary. The top level adds no logic between units except the OR of the
 four ingress isolation busy flags into the register block. The perf and migration figures are printed in
 `build/test_logs/top_large.log` and `top_mig_large.log`, each with its page policy. The large build's perf_full with idle row close (`+idle_close=1`, run once by hand, not in the test list) gave R 0.928 to 0.937 and W 0.464 to 0.469 beats per cycle, and p99 249 against 256 cycles. The two-core CI run had its two cores to itself, while layouts, `make synth` and `make gate` ran on the other six.
