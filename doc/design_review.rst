@@ -79,7 +79,7 @@ test or run that covers the finding. Test names are those printed by ``make test
      - Stage 2 held the lane's cross-PC round-robin and its grant fan-out, about 2.75 ns against 2.5 ns.
      - high
      - The lane arbitrates on registered stage-1 candidate flags and returns a registered grant that stage 2 only ANDs in.
-     - ``make synth-pc``: +774.5 ps at the slow corner, and ``make synth`` +681.4 ps over every unit
+     - ``make synth-pc``: +847.9 ps at the slow corner, and ``make synth`` +406.8 ps over every unit
    * - 13
      - Under uniformly random reads the share that finds its bank refreshing equals the refresh duty (about 8% at the hot rate with HBM3-class tRFCpb), so at light load p99 rises by about 20% to 30%.
      - high
