@@ -858,8 +858,9 @@ Results
 -------
 
 A run of ``bash .ci/run`` on a clean clone with two cores (``taskset -c 0,1``) gave the following
-with no exclusion, on the commit before these results were written in. The cover-point count is
-summed over every bench, and no cover point counts while its unit's reset is asserted.
+with no exclusion, on the commit before these results were written in. The cover points are those
+of the list above, counted on the data of that run. The count is summed over every bench, and no
+cover point counts while its unit's reset is asserted.
 
 .. list-table::
    :header-rows: 1
@@ -869,20 +870,20 @@ summed over every bench, and no cover point counts while its unit's reset is ass
      - measured
    * - line points of ``rtl/``
      - 90% or more
-     - 533 of 535 (99.6%)
+     - 568 of 570 (99.6%)
    * - branch points of ``rtl/``
      - 90% or more
-     - 726 of 730 (99.5%)
+     - 761 of 764 (99.6%)
    * - cover points hit
      - every one
-     - 59 of 59
+     - 65 of 65
 
 Every design unit is at 100% except three.
 
 * hbc_sched_derive (8 of 8 lines, 22 of 24 branches). The saturation of ``refpb_gap`` (tRFCpb at
   least 1,022 cycles above tRREFD) and the zero age period (an age cap of 0 or 1) are never run,
   because no test programs those values.
-* hbc_migrate (50 of 51 lines, 67 of 68 branches). The ``default`` arm of the phase case is never
+* hbc_migrate (50 of 51 lines, 68 of 68 branches). The ``default`` arm of the phase case is never
   run.
 * hbc_rebalancer (30 of 31 lines, 57 of 58 branches). The ``default`` arm of its state case is
   never run.

@@ -101,10 +101,10 @@ counted.
 | host bandwidth lost while that migration runs | 10% of one port or less | R 0.009 and W 0.004 beats per cycle summed over the four ports (0.2% each); small build R 0.068 (5.8%) and W 0.052 (5.5%) summed over its two ports | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
 | PC scheduler with refresh slice, cells | under 6,000 | 10,583 with idle row close built in, 10,363 without it (missed, listed) | `make synth-pc` |
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +847.9 ps | `make synth-pc` |
-| line and branch coverage of `rtl/` | 90% or more | 556 of 558 line points (99.6%), 735 of 738 branch points (99.6%) | `make coverage` |
-| cover points hit, none counted in reset | every one | 58 of 58 in the test plan, from the data of the CI run below | `make coverage` |
-| formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 467 s on 2 cores in the CI run below | `make formal` |
-| mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 1,028 s on 2 cores in the CI run below | `make mutants` |
+| line and branch coverage of `rtl/` | 90% or more | 568 of 570 line points (99.6%), 761 of 764 branch points (99.6%) | `make coverage` |
+| cover points hit, none counted in reset | every one | 65 of 65 in the test plan, from the data of the CI run below | `make coverage` |
+| formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 331 s on 2 cores in the CI run below | `make formal` |
+| mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 876 s on 2 cores in the CI run below | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 869 cells, 103 um², setup +758 ps WC and +1,167 ps BC, hold +59 ps WC and +27 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps | `make pnr UNIT=ingress_rd` |
 | ingress write path, laid out | as above | 55,165 cells, 7,271 um², setup +484 ps WC and +1,119 ps BC, hold +81 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=ingress_wr` with the pin settings of `doc/layout.rst` |
@@ -119,7 +119,7 @@ counted.
 | full large build, cells summed over units | none | 1,973,786 (the ingress 98,994 per port, the PC scheduler 10,834 per PC in this flow's mapping, the stack router 83,434 per stack, the register block 70,213) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +406.8 ps (stack router) | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since 30 tests were added | `bash .ci/run` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 77.4 minutes on 2026-12-20 at commit f5013e9 (393 passed, 0 failed, 3 known failures run), of which make test 48.1 minutes, formal 467 s and mutants 1,028 s | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 70.1 minutes on 2026-12-20 at commit b8c497b (410 passed, 0 failed, 4 known failures run), of which make test 45.7 minutes, formal 331 s and mutants 876 s | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
@@ -127,7 +127,7 @@ count differs from that of `make synth-pc`, which uses the flow's own synthesis 
 against the target. It was run on commit d85503e, with the router window and idle row close, in 707 s with two jobs. Paths between units are covered by the 20% input and output
 delay budget at every unit boundary. The top level adds no logic between units except the OR of the
 four ingress isolation busy flags into the register block. The perf and migration figures are printed in
-`build/test_logs/top_large.log` and `top_mig_large.log`, each with its page policy. The large build's perf_full with idle row close (`+idle_close=1`, run once by hand, not in the test list) gave R 0.928 to 0.937 and W 0.464 to 0.469 beats per cycle, and p99 249 against 256 cycles. The two-core CI run had its two cores to itself, while layouts, `make synth` and `make gate` ran on the other six.
+`build/test_logs/top_large.log` and `top_mig_large.log`, each with its page policy. The large build's perf_full with idle row close (`+idle_close=1`, run once by hand, not in the test list) gave R 0.928 to 0.937 and W 0.464 to 0.469 beats per cycle, and p99 249 against 256 cycles. The two-core CI run had its two cores to itself, while a layout, `make synth` and other tests ran on the other six.
 
 ## Known issues
 
@@ -141,5 +141,5 @@ Every missed target, listed failing test and open weakness is given with its rea
 - the small build sustains R 0.735 to 0.741 and W 0.367 to 0.370 beats per cycle per port with
   idle row close, against 0.9 and 0.45, after the router window and idle row close were built and a
   deeper window was tried (`make test`),
-- CI takes 77.4 minutes on two cores against the half hour it aims at,
+- CI takes 70.1 minutes on two cores against the half hour it aims at,
 - not every unit has a finished layout yet, so release 1.0 is not declared (`make pnr-report`).
