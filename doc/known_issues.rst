@@ -94,7 +94,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - A migration line waits long behind a PC held full.
      - Each copy's fence waits for the requests in flight before it, and with one PC full the large build took about 500 cycles per line in router_hot_mig until the hot traffic was cut. No figure of the requirements bounds it, and the rate cap is met.
    * - CI takes 70.1 minutes on two cores, over the half hour it aims at.
-     - make test is 45.7 minutes of it, with the large-build top-level benches the longest (22.4 minutes) and the large migration benches next (11.2 minutes), then mutants (14.6 minutes) and formal (5.5 minutes). The run had its two cores to itself, while a layout, ``make synth`` and other tests ran on the other six, so memory bandwidth was shared. The run before took 77.4 minutes with 12 fewer tests, so the figure moves by several minutes with what the other cores are doing.
+     - make test is 45.7 minutes of it, with the large-build top-level benches the longest (22.4 minutes) and the large migration benches next (11.2 minutes), then mutants (14.6 minutes) and formal (5.5 minutes). The run had its two cores to itself, while a layout, ``make synth`` and other tests ran on the other six, so memory bandwidth was shared. The run before took 77.4 minutes with 17 fewer passing checks, so the figure moves by several minutes with what the other cores are doing.
    * - The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads.
      - Larger models did not finish in five minutes. ``model/README.md`` lists what each leaves out.
    * - In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch.
