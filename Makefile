@@ -63,7 +63,16 @@ NUM_CORES ?= 4
 PNR_FLOW  = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
             WORK_HOME=$(CURDIR)/$(BUILD_DIR)/pnr UNIT=$(UNIT) NUM_CORES=$(NUM_CORES)
 
+# Each layout records the commit it was started from, so that pnr-report can tell a stale one.
+PNR_VARIANT = $(if $(FLOW_VARIANT),$(FLOW_VARIANT),base)
+PNR_SOURCE  = $(BUILD_DIR)/pnr/source/$(UNIT)/$(PNR_VARIANT).txt
+
 pnr:
+	@mkdir -p $(dir $(PNR_SOURCE))
+	@{ echo "commit $$(git rev-parse HEAD 2>/dev/null || echo unknown)"; \
+	   echo "build $(if $(BUILD),$(BUILD),large)"; \
+	   if [ -n "$$(git status --porcelain -- rtl syn/pnr 2>/dev/null)" ]; then echo "tree modified"; else echo "tree clean"; fi; \
+	 } > $(PNR_SOURCE)
 	$(PNR_FLOW) finish
 
 pnr-clean:

@@ -35,7 +35,7 @@ Running
        ``make pnr-report``
    * - ``make pnr-report``
      - one line per layout of ``syn/pnr/units.txt`` and per other run found, failing on any layout
-       or report that is missing
+       or report that is missing and on any layout made from other RTL or constraints
    * - ``make gate``
      - gate-level synthesis of the small build, its reset check in Icarus and one top-level test
 
@@ -65,6 +65,17 @@ paths of each check and corner to ``6_corner_paths.rpt``. ``make pnr-report`` re
 the flow's own metrics (``6_report.json`` and ``5_2_route.json``). A layout passes when both
 corners have no negative setup or hold slack, the router reports no DRC violation and no net is
 left unrouted. A run that has not reached its final report is listed as failed.
+
+A layout stays valid only while its unit's RTL and the constraints are those it was made from.
+``make pnr`` writes the commit it starts from to ``build/pnr/source/<unit>/<variant>.txt``, and
+``make pnr-report`` runs the flow's first synthesis step (``do-yosys-canonicalize``) on the RTL as
+it is, with the arguments of the unit's line in ``syn/pnr/units.txt``, into a scratch folder. The
+design it reads, without its source-line attributes, must equal the one the layout started from,
+and the layout's copy of the constraint file must equal ``syn/pnr/constraint.sdc``. Otherwise the
+layout is listed as stale and fails. Packages, parameters and every submodule are part of that
+design, so a change anywhere in a unit's hierarchy is caught, and a change elsewhere in the RTL
+is not counted against it. A run that is not in ``syn/pnr/units.txt`` is listed and fails, since
+its arguments are not known. The step takes a few seconds per layout.
 
 Constraints
 -----------

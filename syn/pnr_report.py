@@ -1,7 +1,13 @@
 #!/usr/bin/env python3
 
 import json
+import os
+import re
+import shlex
+import subprocess
 import sys
+import tempfile
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
@@ -67,6 +73,41 @@ def unit_figures(work, unit, variant):
     }
 
 
+def canonical(path):
+    if not path.is_file():
+        raise MissingReport(f"missing {path}")
+    return [line for line in path.read_text().splitlines() if not line.lstrip().startswith("attribute \\src ")]
+
+
+def source_state(work, root, scratch, unit, variant, args):
+    # A layout is current when the flow reads the same design and constraints from the RTL as it is.
+    results = work / "results" / "asap7" / unit / variant
+    record = work / "source" / unit / f"{variant}.txt"
+    commit = "-"
+    if record.is_file():
+        fields = dict(line.split(None, 1) for line in record.read_text().splitlines() if line.strip())
+        commit = fields.get("commit", "-").strip()[:7]
+
+    flow = os.environ.get("FLOW_HOME")
+    if not flow:
+        raise MissingReport("FLOW_HOME is not set, so the layout cannot be compared with the RTL")
+    overrides = [arg for arg in args if "=" in arg and not arg.startswith(("IO_PLACER", "PLACE_PINS"))]
+    command = ["make", "-C", flow, f"DESIGN_CONFIG={root}/syn/pnr/config.mk", f"WORK_HOME={scratch}",
+               *overrides, "do-yosys-canonicalize"]
+    run = subprocess.run(command, capture_output=True, text=True)
+    if run.returncode != 0:
+        raise MissingReport(f"the flow could not read the current RTL of {unit}/{variant}")
+    current = scratch / "results" / "asap7" / unit / variant / "1_1_yosys_canonicalize.rtlil"
+    if canonical(results / "1_1_yosys_canonicalize.rtlil") != canonical(current):
+        raise MissingReport(f"stale, laid out at {commit} from RTL that has changed since")
+    sdc = results / "1_2_yosys.sdc"
+    if not sdc.is_file():
+        raise MissingReport(f"missing {sdc}")
+    if sdc.read_text() != (root / "syn" / "pnr" / "constraint.sdc").read_text():
+        raise MissingReport(f"stale, laid out at {commit} with constraints that have changed since")
+    return commit
+
+
 def listed_layouts(path):
     layouts = []
     for line in path.read_text().splitlines():
@@ -75,46 +116,59 @@ def listed_layouts(path):
             continue
         if len(fields) < 3:
             raise SystemExit(f"pnr-report: unparsed line '{line}' in {path}")
-        layouts.append((fields[0], fields[1]))
+        layouts.append((fields[0], fields[1], shlex.split(line)[2:]))
     return layouts
 
 
 def main():
+    root = Path(__file__).resolve().parent.parent
     work = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
     units = Path(sys.argv[2] if len(sys.argv) > 2 else Path(__file__).parent / "pnr" / "units.txt")
     layouts = listed_layouts(units)
     found = sorted((run.parent.name, run.name) for run in work.glob("logs/asap7/*/*"))
-    layouts += [run for run in found if run not in layouts]
+    listed = [(unit, variant) for unit, variant, _ in layouts]
+    layouts += [(unit, variant, None) for unit, variant in found if (unit, variant) not in listed]
+
+    def check(layout):
+        unit, variant, args = layout
+        if (unit, variant) not in found:
+            return f"FAIL no layout under {work}", None
+        try:
+            figures = unit_figures(work, unit, variant)
+            if args is None:
+                raise MissingReport("not in syn/pnr/units.txt, so not compared with the RTL")
+            with tempfile.TemporaryDirectory() as scratch:
+                figures["commit"] = source_state(work, root, Path(scratch), unit, variant, args)
+        except MissingReport as error:
+            return f"FAIL {error}", None
+        return None, figures
+
+    with ThreadPoolExecutor(max_workers=int(os.environ.get("NUM_CORES", "4"))) as pool:
+        outcomes = list(pool.map(check, layouts))
 
     header = f"{'unit':<22} {'cells':>8} {'macros':>6} {'area_um2':>10}"
     for corner in CORNERS:
         header += f" {corner + '_setup':>9} {corner + '_hold':>9}"
-    header += f" {'drc':>5} {'unrouted':>8}  result"
+    header += f" {'drc':>5} {'unrouted':>8} {'commit':>7}  result"
     print(header)
 
     failures = 0
-    for unit, variant in layouts:
+    for (unit, variant, _), (error, figures) in zip(layouts, outcomes):
         name = unit if variant == "base" else f"{unit}/{variant}"
-        if (unit, variant) not in found:
-            print(f"{name:<22} FAIL no layout under {work}")
-            failures += 1
-            continue
-        try:
-            figures = unit_figures(work, unit, variant)
-        except MissingReport as error:
-            print(f"{name:<22} FAIL {error}")
+        if error:
+            print(f"{name:<22} {error}")
             failures += 1
             continue
         line = f"{name:<22} {figures['cells']:>8} {figures['macros']:>6} {figures['area']:>10.0f}"
         for corner in CORNERS:
-            for check in CHECKS:
-                line += f" {figures['slack'][(corner, check)]:>9.1f}"
+            for check_name in CHECKS:
+                line += f" {figures['slack'][(corner, check_name)]:>9.1f}"
         met = (
             min(figures["slack"].values()) >= 0
             and figures["drc"] == 0
             and figures["unrouted"] == 0
         )
-        line += f" {figures['drc']:>5} {figures['unrouted']:>8}  {'met' if met else 'FAIL'}"
+        line += f" {figures['drc']:>5} {figures['unrouted']:>8} {figures['commit']:>7}  {'met' if met else 'FAIL'}"
         print(line)
         if not met:
             failures += 1
