@@ -84,7 +84,7 @@ test or run that covers the finding. Test names are those printed by ``make test
      - Under uniformly random reads the share that finds its bank refreshing equals the refresh duty (about 8% at the hot rate with HBM3-class tRFCpb), so at light load p99 rises by about 20% to 30%.
      - high
      - No scheduling order removes it. Refresh goes to idle banks and ready reads return oldest first. The target is checked on the bandwidth workload and at half and 0.4 load, and the partial-load misses are listed as known issues.
-     - perf_full (p99 -5.7%, checked), perf_half_p99 (+26.9%) and refresh_spread_p99 (+34.2% at 0.4 load and +15.6% at 0.7 load in the large build), both listed as known failures
+     - perf_full (p99 -3.3% in the large build, checked), perf_half_p99 (+26.9%) and refresh_spread_p99 (+34.2% at 0.4 load and +15.6% at 0.7 load in the large build), both listed as known failures
 
 Later review cases
 ------------------

@@ -24,7 +24,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - A bank that a row-hit stream keeps busy is refreshed only by forced REFabs, which stop the whole PC for tRFCab.
      - Per-bank refresh takes idle banks only, as the refresh engine of the requirements is written, so a bank with queued requests is never chosen and reaches its postponement limit. In row_hit_refresh_due every one of the 10 refreshes of the streamed bank was a REFab, in both builds. Closing that bank early for a REFpb was not built.
    * - Write batches are short under random traffic.
-     - perf_full averages 1.71 WRs per write batch (1.54 to 1.87 per PC), because the scheduler also enters write mode whenever no read is eligible, often with only a few writes queued, and returns to reads at the low watermark (2 queued writes in the large build). The bandwidth target is met with it, and no figure of the requirements bounds the batch length, so the test reports it without a bound.
+     - In the large build perf_full averages 1.72 WRs per write batch (1.53 to 1.91 per PC), because the scheduler also enters write mode whenever no read is eligible, often with only a few writes queued, and returns to reads at the low watermark (2 queued writes in the large build). The large build meets the bandwidth target with it. In the small build, which misses that target, write watermarks from 2 to 8 and longer batches gave no gain (probes on copies), so batching is not the cause there. No figure of the requirements bounds the batch length, so the test reports it without a bound.
    * - The crossing to the hot rate with every bank at its postponement limit is reached only with the limit lowered.
      - top_mig_hot_at_postpone_limit sets the postponement limit to 1 (and then 2), which puts all 512 banks at the limit in 5 of 20 crossings. At the reset limit of 8 traffic never holds every bank that long, so the crossing at the full limit is not run.
    * - Formal depth is short of some cases.

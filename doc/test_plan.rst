@@ -72,8 +72,10 @@ of its checks.
 Features at the top level
 -------------------------
 
-Every feature of the requirements and every rule of the interface specification is checked at the
-ports of ``hbc_top``. The tests are those of ``dv/tests/cases/top_tests.txt`` (``dv/top``) and
+Every feature of the requirements is exercised at the ports of ``hbc_top``, and the rules of the
+interface specification are checked there except where ``doc/known_issues.rst`` says a check is
+partial (the rebalancer's visit timing, for one, is checked cycle by cycle only in its own bench).
+The tests are those of ``dv/tests/cases/top_tests.txt`` (``dv/top``) and
 ``top_mig_tests.txt`` (``dv/top_mig``). In every test the transaction-level model predicts each R
 beat and B, the host agents check RLAST, per-ID R order and B in AW order, the register model
 predicts PSLVERR and read data, the HBM command model checks every timing rule, bank state, data
@@ -231,7 +233,8 @@ test adds to these checks.
        the low watermark from a queue above the high one; writes per batch reported
    * - bandwidth and p99 latency targets, migration share
      - perf_full, rate_cap, perf_half_p99 and refresh_spread_p99, in both builds (known failures:
-       perf_full in the small build, perf_half_p99 and refresh_spread_p99 in the large)
+       perf_full and refresh_spread_p99 in the small build, perf_half_p99 and refresh_spread_p99 in
+       the large)
      - R and W beats per port, p99 with hot refresh against refresh off on the same seed, copy rate and host beats lost
    * - p99 latency at partial load, reported only
      - perf_half, refresh_spread
@@ -597,12 +600,8 @@ the reset of the drivers has taken hold. The reset synchronizer's checker starts
 edge with the reset asserted. The formal harnesses read their own file lists, which leave these
 checkers out.
 
-With the checkers compiled in, and each bench run as ``make test`` runs it, the scheduler bench
-(243 tests with the HBM model self-test), the migration bench (45), the thermal bench (10), the
-rebalancer bench (9) and the small build's top-level (54) and top-level migration (13) benches
-passed, so no primitive checker fired on the current RTL. The small build's top-level bench and
-the rebalancer bench also passed with coverage on. The large build's top-level benches were not
-run with them.
+Every bench of ``make test`` is built with the primitive checkers (``rtl/hbc_chk.f``), in both
+builds, so each passing run of ``make test`` shows that no primitive checker fired.
 
 To show that each checker can fire, one fault per primitive was planted in a scratch copy of the
 tree, and one bench was run on the copy:

@@ -118,7 +118,7 @@ counted.
 | small build netlist, one top-level test | passes | one_pc_single passes on the 541,810-cell netlist with its clock gates (1,307 cycles in 1.1 s, after a 16.2-minute, 4.1 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,973,786 (the ingress 98,994 per port, the PC scheduler 10,834 per PC in this flow's mapping, the stack router 83,434 per stack, the register block 70,213) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +406.8 ps (stack router) | `make synth` |
-| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since 30 tests were added | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since, with 136 more checks now | `bash .ci/run` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 70.1 minutes on 2026-12-20 at commit b8c497b (410 passed, 0 failed, 4 known failures run), of which make test 45.7 minutes, formal 331 s and mutants 876 s | `bash .ci/run` |
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
@@ -127,7 +127,7 @@ count differs from that of `make synth-pc`, which uses the flow's own synthesis 
 against the target. It was run on commit d85503e, with the router window and idle row close, in 707 s with two jobs. Paths between units are covered by the 20% input and output
 delay budget at every unit boundary. The top level adds no logic between units except the OR of the
 four ingress isolation busy flags into the register block. The perf and migration figures are printed in
-`build/test_logs/top_large.log` and `top_mig_large.log`, each with its page policy. The large build's perf_full with idle row close (`+idle_close=1`, run once by hand, not in the test list) gave R 0.928 to 0.937 and W 0.464 to 0.469 beats per cycle, and p99 249 against 256 cycles. The two-core CI run had its two cores to itself, while a layout, `make synth` and other tests ran on the other six.
+`build/test_logs/top_large.log` and `top_mig_large.log`, each with its page policy. The large build's perf_full with idle row close (`dv/top/obj_large/Vtop +test=perf_full +seed=101 +idle_close=1`, run once by hand, not in the test list and not measured by a make target) gave R 0.928 to 0.937 and W 0.464 to 0.469 beats per cycle, and p99 249 against 256 cycles. The two-core CI run had its two cores to itself, while a layout, `make synth` and other tests ran on the other six.
 
 ## Known issues
 

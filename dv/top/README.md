@@ -82,8 +82,9 @@ perf_half and refresh_spread passing on their other checks and add `perf_half_p9
 are listed in `dv/known_failures.txt` for the large build with their p99 check, so `make test`
 prints that miss as a known issue and fails on any other failure of them. A fault other than the
 p99 miss also fails the unlisted test of the pair. The small build meets the p99 target in
-refresh_spread_p99 and perf_half_p99, but misses the bandwidth target, so perf_full is listed for
-the small build with its bandwidth check.
+perf_half_p99 and at the 0.7 point of refresh_spread_p99, and misses it at the 0.4 point, so
+refresh_spread_p99 is listed for the small build too. It misses the bandwidth target as well, so
+perf_full is listed for the small build with its bandwidth check.
 
 | test | workload | checked | reported |
 |---|---|---|---|
