@@ -506,6 +506,37 @@ class Bench {
   bool quiet_now() const { return !engine_busy && !visit_.open; }
   bool visit_open() const { return visit_.open; }
 
+  // DROPS
+  walk::DropPoint drop_point() const { return visits_.point(cycle); }
+  int visit_region() const { return visits_.region(); }
+  int drops(int kind) const { return visits_.drops(kind); }
+
+  int drops_at(walk::DropPoint point) const {
+    int n = 0;
+    for (int k = 0; k < walk::kDropKinds; k++) n += walk::drop_point(k) == point ? visits_.drops(k) : 0;
+    return n;
+  }
+
+  std::string drop_note() const {
+    std::string text;
+    for (int k = 0; k < walk::kDropKinds; k++) {
+      if (visits_.drops(k) == 0) continue;
+      text += std::string(text.empty() ? "drops at " : ", ") + walk::drop_name(k) + " " +
+              std::to_string(visits_.drops(k));
+    }
+    return text;
+  }
+
+  // Steps until the coming cycle is the given point of a visit, passing over skip such cycles
+  // first. The caller can then drop the visit in that cycle.
+  bool reach(walk::DropPoint point, int skip, int64_t limit) {
+    for (int64_t i = 0; i < limit && ok(); i++) {
+      if (drop_point() == point && skip-- == 0) return true;
+      step();
+    }
+    return false;
+  }
+
  private:
   struct Visit {
     bool open = false;
@@ -1073,11 +1104,97 @@ void test_visit_cut(Bench& tb) {
                      std::to_string(tb.visits_dropped) + " dropped");
 }
 
+// DROPS AT EVERY POINT OF A VISIT
+// One region is set up to move, to report a full target or to rest, and its visit is dropped in
+// the cycle that the round aims at, by automatic mode off, the region disabled or a migration. The
+// target of the moving setup uses slots 0 to 15, so the walk pauses 16 cycles before entry 0 moves.
+void test_visit_drop(Bench& tb) {
+  using walk::DropPoint;
+  enum Outcome { kMoves, kReports, kRests };
+  struct Aim {
+    DropPoint point;
+    int kind;
+    Outcome outcome;
+    int skip;  // matching cycles passed over, at most
+  };
+  const Aim aims[] = {{DropPoint::kScan, walk::kDropScan, kMoves, 63},
+                      {DropPoint::kChoice, walk::kDropChoiceMoving, kMoves, 0},
+                      {DropPoint::kChoice, walk::kDropChoiceReporting, kReports, 0},
+                      {DropPoint::kChoice, walk::kDropChoiceQuiet, kRests, 0},
+                      {DropPoint::kSlotCount, walk::kDropCountMoving, kMoves, 0},
+                      {DropPoint::kSlotCount, walk::kDropCountReporting, kReports, 0},
+                      {DropPoint::kGap, walk::kDropGap, kMoves, 0},
+                      {DropPoint::kWrite, walk::kDropWrite, kMoves, 62},
+                      {DropPoint::kPause, walk::kDropPause, kMoves, 15},
+                      {DropPoint::kLastWrite, walk::kDropLastWrite, kMoves, 0},
+                      {DropPoint::kStart, walk::kDropStart, kMoves, 0}};
+  const int kAims = int(sizeof(aims) / sizeof(aims[0]));
+  const char* const causes[] = {"automatic mode off", "region disabled", "migration"};
+
+  tb.power_up();
+  tb.set_interval(300);
+  tb.busy_min = 80;
+  tb.busy_max = 160;
+  tb.set_walk(4, 8);
+  const int r = int(tb.rng.below(kRegions));
+  const walk::RegionSetup open_target = region_setup(128, 128, 32, 32);
+  const walk::RegionSetup full_target = region_setup(128, 16, 32, 32);
+  for (int round = 0; round < 3 * kAims && tb.ok(); round++) {
+    const Aim& aim = aims[round % kAims];
+    const int cause = (round / kAims + round) % 3;
+    tb.set_auto(false);
+    tb.set_temps(kCold, kCold);
+    tb.settle(4000);
+    const walk::RegionSetup& setup = aim.outcome == kReports ? full_target : open_target;
+    load_region(tb, r, setup, make_table(tb.rng, aim.outcome == kRests ? 32 : 48, setup, false, tb.stacks));
+    if (aim.outcome != kRests) tb.set_temps(kHot, kCold);
+    tb.set_auto(true);
+
+    const int skip = int(tb.rng.below(uint64_t(aim.skip + 1)));
+    if (!tb.reach(aim.point, skip, 2 * (int64_t(tb.interval) + kVisitSlack))) {
+      if (tb.ok()) tb.fail(std::string("no visit reached its ") + walk::point_name(aim.point));
+      break;
+    }
+    if (tb.trace) {
+      std::printf("  drop at %lld, %s, %s\n", (long long)tb.cycle, walk::drop_name(aim.kind), causes[cause]);
+    }
+    const int before = tb.drops(aim.kind);
+    const int hold = int(tb.rng.range(1, 20));
+    if (cause == 0) {
+      tb.set_auto(false);
+      tb.run(hold);
+      tb.set_auto(true);
+    } else if (cause == 1) {
+      tb.enable_region(r, false);
+      tb.run(hold);
+      tb.enable_region(r, true);
+    } else {
+      tb.software_migration(int(tb.rng.range(80, 300)), r, nullptr);
+      tb.run_until([&tb] { return !tb.engine_busy; }, 400, "the migration to end");
+    }
+    if (tb.ok() && tb.drops(aim.kind) != before + 1) {
+      tb.fail(std::string("the drop aimed at the ") + walk::drop_name(aim.kind) + " by " + causes[cause] +
+              " fell elsewhere");
+    }
+
+    // the next visit runs in full
+    tb.run(2 * (int64_t(tb.interval) + kVisitSlack));
+  }
+  for (const Aim& aim : aims) {
+    if (tb.ok() && tb.drops(aim.kind) == 0) {
+      tb.fail(std::string("no visit dropped at its ") + walk::drop_name(aim.kind));
+    }
+  }
+  tb.notes.push_back(std::to_string(tb.visits_moved) + " visits moved, " + std::to_string(tb.visits_reported) +
+                     " reports, " + std::to_string(tb.visits_dropped) + " dropped after a write");
+}
+
 // RANDOM
 // Temperatures, region setups and tables, the step and floor, automatic mode, software migrations,
 // the interval and resets change at random. Each visit is checked against every state its inputs
 // passed through since the walk last had to decide.
 void test_random(Bench& tb) {
+  const double kAimShare = 0.2;
   tb.power_up();
   tb.set_interval(400);
   tb.busy_min = 80;
@@ -1102,8 +1219,37 @@ void test_random(Bench& tb) {
   for (int r = 0; r < kRegions; r++) {
     if (tb.rng.chance(0.5)) new_setup(r);
   }
+
+  // The points are aimed at in turn. With one stack every visit ends at its choice.
+  using walk::DropPoint;
+  std::vector<DropPoint> aims = {DropPoint::kScan, DropPoint::kChoice};
+  if (tb.stacks > 1) {
+    aims.insert(aims.end(), {DropPoint::kSlotCount, DropPoint::kGap, DropPoint::kWrite, DropPoint::kPause,
+                             DropPoint::kLastWrite, DropPoint::kStart});
+  }
+  size_t aim = 0;
+  auto drop_visit = [&] {
+    const DropPoint point = aims[aim % aims.size()];
+    int skip = 0;
+    if (point == DropPoint::kScan) skip = int(tb.rng.below(64));
+    if (point == DropPoint::kWrite) skip = int(tb.rng.below(63));
+    tb.set_auto(true);
+    if (!tb.reach(point, skip, 6 * int64_t(tb.interval) + kVisitSlack)) return;
+    const int r = tb.visit_region();
+    const int hold = int(tb.rng.range(1, 20));
+    if (tb.rng.chance(0.5)) {
+      tb.set_auto(false);
+      tb.run(hold);
+    } else {
+      tb.enable_region(r, false);
+      tb.run(hold);
+      tb.enable_region(r, true);
+    }
+    aim++;
+  };
+
   tb.set_auto(true);
-  const int64_t end = tb.cycle + 240000;
+  const int64_t end = tb.cycle + 360000;
   while (tb.cycle < end && tb.ok()) {
     tb.run(int64_t(tb.rng.range(50, 1500)));
     const int event = int(tb.rng.below(100));
@@ -1129,6 +1275,10 @@ void test_random(Bench& tb) {
       tb.reset(int(tb.rng.range(1, 4)));
     }
     if (!tb.state.auto_on && tb.rng.chance(0.5)) tb.set_auto(true);
+    if (tb.rng.chance(kAimShare)) drop_visit();
+  }
+  for (DropPoint point : aims) {
+    if (tb.ok() && tb.drops_at(point) == 0) tb.fail(std::string("no visit dropped at its ") + walk::point_name(point));
   }
   if (tb.ok() && tb.stacks > 1 && (tb.visits_moved < 20 || tb.visits_reported < 3)) {
     tb.fail(std::to_string(tb.visits_moved) + " visits moved and " + std::to_string(tb.visits_reported) +
@@ -1136,7 +1286,8 @@ void test_random(Bench& tb) {
   }
   tb.notes.push_back(std::to_string(tb.visits_moved) + " visits moved " + std::to_string(tb.entries_moved) +
                      " entries, " + std::to_string(tb.visits_reported) + " reports, " +
-                     std::to_string(tb.visits_dropped) + " visits dropped");
+                     std::to_string(tb.visits_dropped) + " visits dropped after a write, " + std::to_string(aim) +
+                     " drops aimed");
 }
 
 // ONE STACK
@@ -1187,6 +1338,7 @@ int main(int argc, char** argv) {
       {"in_turn", test_in_turn, kLarge},
       {"busy", test_busy, kLarge},
       {"visit_cut", test_visit_cut, kLarge},
+      {"visit_drop", test_visit_drop, kLarge},
       {"random", test_random, kLarge | kSmall},
       {"one_stack", test_one_stack, kSmall},
   };
@@ -1199,6 +1351,8 @@ int main(int argc, char** argv) {
     if (!only.empty() && only != c.name) continue;
     Bench tb(c.name, seed);
     c.fn(tb);
+    const std::string drops = tb.drop_note();
+    if (!drops.empty()) tb.notes.push_back(drops);
     bool ok = tb.ok();
     std::string notes;
     for (const std::string& n : tb.notes) notes += (notes.empty() ? "" : "; ") + n;

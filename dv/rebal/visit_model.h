@@ -5,7 +5,6 @@
 #include <array>
 #include <cstdint>
 #include <string>
-#include <vector>
 
 #include "walk_model.h"
 
@@ -37,6 +36,63 @@ inline std::string ports_text(const Ports& p) {
   return text.empty() ? "nothing" : text;
 }
 
+// Cycles of a visit in which it can be dropped.
+enum class DropPoint { kNone, kScan, kChoice, kSlotCount, kGap, kWrite, kPause, kLastWrite, kStart };
+
+// Drops as counted, with the outcome of the visit at its choice and slot count.
+enum DropKind {
+  kDropScan,
+  kDropChoiceMoving,
+  kDropChoiceReporting,
+  kDropChoiceQuiet,
+  kDropCountMoving,
+  kDropCountReporting,
+  kDropGap,
+  kDropWrite,
+  kDropPause,
+  kDropLastWrite,
+  kDropStart,
+  kDropKinds
+};
+
+inline const char* drop_name(int kind) {
+  static const char* const names[kDropKinds] = {"scan", "choice to move", "choice to report", "choice of no move",
+                                                "slot count to move", "slot count to report", "gap", "write",
+                                                "pause", "64th write", "start"};
+  return kind >= 0 && kind < kDropKinds ? names[kind] : "none";
+}
+
+inline DropPoint drop_point(int kind) {
+  static const DropPoint points[kDropKinds] = {
+      DropPoint::kScan,      DropPoint::kChoice, DropPoint::kChoice, DropPoint::kChoice,
+      DropPoint::kSlotCount, DropPoint::kSlotCount, DropPoint::kGap, DropPoint::kWrite,
+      DropPoint::kPause,     DropPoint::kLastWrite, DropPoint::kStart};
+  return kind >= 0 && kind < kDropKinds ? points[kind] : DropPoint::kNone;
+}
+
+inline const char* point_name(DropPoint point) {
+  switch (point) {
+    case DropPoint::kScan:
+      return "scan";
+    case DropPoint::kChoice:
+      return "choice";
+    case DropPoint::kSlotCount:
+      return "slot count";
+    case DropPoint::kGap:
+      return "gap";
+    case DropPoint::kWrite:
+      return "write";
+    case DropPoint::kPause:
+      return "pause";
+    case DropPoint::kLastWrite:
+      return "64th write";
+    case DropPoint::kStart:
+      return "start";
+    default:
+      return "none";
+  }
+}
+
 // Inputs of one cycle, as the edge that ends it samples them.
 struct CycleInputs {
   bool reset = false;  // rst_n low
@@ -63,21 +119,45 @@ class VisitModel {
     }
     if (!running_) return "";
 
-    std::vector<Ports> allowed;
-    const Walker next = advance(cycle, in, allowed);
-    if (std::find(allowed.begin(), allowed.end(), seen) == allowed.end()) {
-      std::string text = "saw " + ports_text(seen) + ", the visit timing gives ";
-      for (size_t i = 0; i < allowed.size(); i++) text += (i ? " or " : "") + ports_text(allowed[i]);
-      text += " (" + walker_.describe() + ")";
+    Ports expected;
+    int drop = -1;
+    const Walker next = advance(cycle, in, expected, drop);
+    if (!(seen == expected)) {
+      std::string text = "saw " + ports_text(seen) + ", the visit timing gives " + ports_text(expected);
+      text += " (" + walker_.describe() + (drop >= 0 ? ", dropped at its " + std::string(drop_name(drop)) : "") + ")";
       running_ = false;
       return text;
     }
+    if (drop >= 0) drops_[drop]++;
     walker_ = next;
     return "";
   }
 
+  // The point that the given cycle is in the visit open now, if the visit is dropped in it.
+  DropPoint point(int64_t cycle) const {
+    if (!running_) return DropPoint::kNone;
+    switch (walker_.phase) {
+      case kScan:
+        return cycle - walker_.begin == 65 ? DropPoint::kChoice : DropPoint::kScan;
+      case kCount:
+        return DropPoint::kSlotCount;
+      case kGap:
+        return DropPoint::kGap;
+      case kWrite:
+        if (walker_.pauses < decision_.pauses[size_t(walker_.next)]) return DropPoint::kPause;
+        return walker_.next == kEntries - 1 ? DropPoint::kLastWrite : DropPoint::kWrite;
+      case kStart:
+        return DropPoint::kStart;
+      default:
+        return DropPoint::kNone;
+    }
+  }
+
+  int region() const { return walker_.region; }
+  int drops(int kind) const { return drops_[kind]; }
+
  private:
-  enum Phase { kIdle, kScan, kCount, kGap, kReport, kWrite, kStart, kDropStart, kWait };
+  enum Phase { kIdle, kScan, kCount, kGap, kReport, kWrite, kStart, kStartDropped, kWait };
 
   struct Walker {
     Phase phase = kIdle;
@@ -223,7 +303,7 @@ class VisitModel {
         out.start = true;
         n.go_wait();
         break;
-      case kDropStart:
+      case kStartDropped:
       case kReport:
       case kIdle:
       case kWait:
@@ -232,13 +312,43 @@ class VisitModel {
     return n;
   }
 
-  Walker advance(int64_t cycle, const CycleInputs& in, std::vector<Ports>& allowed) {
+  // A drop at the choice is counted by the move that the visit would have chosen, so automatic
+  // mode and the region are taken as on for it.
+  int drop_kind(DropPoint at, const State& s) const {
+    const Decision& d = decision_;
+    switch (at) {
+      case DropPoint::kScan:
+        return kDropScan;
+      case DropPoint::kChoice: {
+        State view = s;
+        view.auto_on = true;
+        view.region[walker_.region].enable = true;
+        for (int k = 0; k < kMaxStacks; k++) view.hot[k] = d.hot[k];
+        const Outcome o = decide(view, walker_.region);
+        return o.moves > 0 ? kDropChoiceMoving : o.report ? kDropChoiceReporting : kDropChoiceQuiet;
+      }
+      case DropPoint::kSlotCount:
+        return d.moves ? kDropCountMoving : kDropCountReporting;
+      case DropPoint::kGap:
+        return kDropGap;
+      case DropPoint::kWrite:
+        return kDropWrite;
+      case DropPoint::kPause:
+        return kDropPause;
+      case DropPoint::kLastWrite:
+        return kDropLastWrite;
+      case DropPoint::kStart:
+        return kDropStart;
+      default:
+        return -1;
+    }
+  }
+
+  Walker advance(int64_t cycle, const CycleInputs& in, Ports& own, int& drop) {
     Walker n = walker_;
-    Ports own;
     switch (walker_.phase) {
       case kIdle:
         count_cycle(n, cycle, in);
-        allowed.push_back(own);
         return n;
 
       // The visit has ended at edge n + 66, so the report cycle is counted and no cut applies.
@@ -246,50 +356,43 @@ class VisitModel {
         own.report = true;
         n.go_idle();
         count_cycle(n, cycle, in);
-        allowed.push_back(own);
         return n;
 
       // The start of this visit was dropped with its 64th write.
-      case kDropStart:
+      case kStartDropped:
         n.go_wait();
-        allowed.push_back(own);
         return n;
 
       case kWait:
         if (--n.wait == 0) n.go_idle();
-        allowed.push_back(own);
         return n;
 
       default:
         break;
     }
 
+    const DropPoint at = point(cycle);
     n = visit_cycle(cycle, in, own);
     const State& s = *in.state;
     const bool cut = !s.auto_on || in.busy || !s.region[walker_.region].enable;
-    if (!cut) {
-      allowed.push_back(own);
-      return n;
-    }
+    if (!cut) return n;
+    drop = drop_kind(at, s);
 
     // DROPPED VISIT
     // A drop in the cycle of the 64th write or of the start drops only the start, so the 64th
     // write is made and the start cycle waits like a made start.
     if (walker_.phase == kStart) {
-      allowed.push_back(Ports());
+      own = Ports();
       n.go_wait();
       return n;
     }
     if (own.write && own.index == kEntries - 1) {
-      allowed.push_back(own);
-      n.phase = kDropStart;
+      n.phase = kStartDropped;
       return n;
     }
 
-    // An earlier drop ends the visit at this edge. Whether the cycle of the drop shows its own
-    // staging write is not stated, so the write or nothing is taken there.
-    allowed.push_back(Ports());
-    if (own.write) allowed.push_back(own);
+    // An earlier drop ends the visit at this edge. The staging write due in this cycle is still
+    // made, and a report due later is not.
     n = walker_;
     n.go_idle();
     return n;
@@ -298,6 +401,7 @@ class VisitModel {
   bool running_ = false;
   Walker walker_;
   Decision decision_;
+  int drops_[kDropKinds] = {};
 };
 
 }  // namespace walk
