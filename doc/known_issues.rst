@@ -57,8 +57,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The pick rotates from just past the youngest entry, so an old entry that the allocator skipped can lose to a younger one.
    * - At or below the low watermark, with no read eligible or the write pool nearly full, the write mode can change every cycle.
      - The batching rule is followed as written. Both the switch to writes and the return to reads then hold at once, so the mode register alternates until one condition clears. Only the mode register shows it, because no write can issue in that state or the lane is taking writes anyway.
-   * - The rebalancer walk bench takes either outcome for the staging write due in the cycle of a drop, and does not check the report of a visit dropped at its choice or slot count.
-     - The interface specification (Rebalancer visits) now says that the write due in the cycle of the drop is made and that such a visit makes no report, but the bench's visit model was written before those two sentences and still accepts the write or none in that cycle. Its random test drops no visit at its choice or slot count. Every other cycle of a visit is checked exactly. In the small build no visit has an output, so its timing is seen only as the absence of one.
+   * - The rebalancer walk bench sees the visit timing of the small build only as the absence of every output, and its random test rarely drops a reporting visit at its choice or slot count.
+     - In the small build no visit has an output, so a drop there shows nothing at the ports. The random test aims its drops at points of a visit and not at outcomes, so in some seeds no reporting visit is dropped at its choice or slot count, and visit_drop covers those drops in every run. A migration can drop a visit only in visit_drop, which drives it into the rebalancer with automatic mode on, as the top level cannot.
    * - A listed known failure matches on the text of its failure messages.
      - ``dv/run_all.sh`` counts a listed test as known only when every failure message it printed contains one of the checks listed for it, so a crash, a watchdog or another failed check of perf_half_p99 fails CI. A new failure whose message happens to contain a listed check's text, in a test that also fails that check, would still pass as known. The top-level bench lists at most 40 messages per test and then says that more were cut, which never matches.
    * - While any entry is aged, a younger aged hit of a bank holds the PRE of an older aged miss of that bank.

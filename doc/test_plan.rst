@@ -487,11 +487,11 @@ cycles, the region of each visit, its report at edge n + 67 in a counted cycle, 
 writes in index order from edge n + 68 with the pauses of the slot walk just before each moved
 entry, the start in the cycle after the last write (cycle s) and the count again from cycle s + 4
 after a start made or dropped. A visit dropped in a cycle c before the cycle of its 64th write ends
-at edge c and the count takes cycle c + 1, and a drop in the cycle of the 64th write or of the
-start drops only the start. The bench checks the outputs of every cycle against it, together with
-nothing while a migration runs or with automatic mode off, no start in a cycle with its region
-disabled, and the table at which each walk comes to rest. The bench README lists the stimulus of
-each test.
+at edge c. It makes the staging write due in cycle c and no report, and the count takes cycle
+c + 1. A drop in the cycle of the 64th write or of the start drops only the start. The bench
+checks the outputs of every cycle against it, together with nothing while a migration runs or with
+automatic mode off, no start in a cycle with its region disabled, and the table at which each walk
+comes to rest. The bench README lists the stimulus of each test.
 
 .. list-table::
    :header-rows: 1
@@ -518,16 +518,19 @@ each test.
    * - visit_cut
      - large
      - automatic mode off, reset and region reload at six points of a visit, no start after a cut or in the cycle of one
+   * - visit_drop
+     - large
+     - a drop by automatic mode off, region disable and migration at each of 11 kinds of drop point, the choice and slot count of a moving and of a reporting visit among them, and at least one drop of each kind
    * - random
      - large, small
-     - every visit against the model under random changes of every input
+     - every visit against the model under random changes of every input, with visits also dropped at each drop point in turn and at least one drop at each
    * - one_stack
      - small
      - no staging write with one stack
 
-The timing model keeps one state. The section leaves open only whether a visit dropped before the
-cycle of its 64th write still makes the staging write due in the cycle of the drop, and the model
-allows that write or none there. In visit_cut only the region disable shows when the count begins
+The timing model keeps one state and gives one output for every cycle, including the cycle of a
+drop. It counts every drop by the point at which it falls, and visit_drop and random fail when a
+point they aim at saw no drop. In visit_cut only the region disable shows when the count begins
 again after a drop, because the count stays at 0 while automatic mode is off.
 
 In the small build no visit has an output, so its visit timing is checked only as the absence of
@@ -599,7 +602,7 @@ checkers out.
 
 With the checkers compiled in, and each bench run as ``make test`` runs it, the scheduler bench
 (243 tests with the HBM model self-test), the migration bench (45), the thermal bench (10), the
-rebalancer bench (9) and the small build's top-level (54) and top-level migration (13) benches
+rebalancer bench (10) and the small build's top-level (54) and top-level migration (13) benches
 passed, so no primitive checker fired on the current RTL. The small build's top-level bench and
 the rebalancer bench also passed with coverage on. The large build's top-level benches were not
 run with them.
