@@ -555,12 +555,21 @@ busy clears. A write whose access phase ends at a later edge is subject only to 
 
 The engine copies the moving buckets one at a time, lowest index first, and each bucket line by line
 from offset 0 upwards, at a rate set by MIG_RATE. It holds host requests to the lines being copied.
+
 When the last bucket is done, the staging table becomes the region's current table at one edge
 (edge w), and the staging table keeps the same contents. MIG_STATUS busy clears at edge w + 2 and
 INT_STATUS bit 1 is set at edge w + 3. A TABLE write to MIG_REGION cannot meet the swap, because it
 is refused until busy clears. A TABLE read whose setup phase ends at edge w + 1 or later returns the
 new entry, which covers every read made after busy is seen clear. The move is invisible to hosts. No write is lost or duplicated, and a read
 returns what it would have returned without the migration. CNT_MIG_LINES counts lines copied.
+
+The rate is kept as tokens of 1/256 line. Every cycle adds MIG_RATE.rate tokens, every line copied
+takes 256 in the cycle its copy starts, and the count is capped at 256 times MIG_RATE.burst (256 for
+a burst of 0). Over any c consecutive cycles the engine therefore starts at most
+c x rate / 256 + max(burst, 1) lines. Tokens also gather while no migration runs, up to the cap, and they
+are cleared only by a block reset. MIG_RATE can be written at any time, and is not refused while a
+migration runs. A rate of 0 stops the copy, so a started migration then stays busy, with its
+refusals, until a nonzero rate is written.
 
 In automatic mode the rebalancer visits the enabled regions in turn. While one stack is hot and
 another is not, it moves up to REBAL_CTRL.step entries of the region from the hot stack to the

@@ -50,7 +50,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - A line in flight when its region is disabled can be misplaced, in another region's slots too, if the region's base, size, stack bases or table are written before it completes.
      - Each map stage reads the region's configuration in its own cycle, and the block does not check this. The interface specification (Address mapping) gives the result as undefined and the EXTENT or OWNER write that software makes first to avoid it.
    * - An EXTENT or OWNER write has no bound on its PREADY wait once PC queues are loaded, and waits as long as a PHY is down if a line in flight targets a full queue.
-     - The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 8 cycles in the large build and 7 in the small one (CI run at commit e126dc7). APB allows the wait, but a bus watchdog could fire on it.
+     - The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 8 cycles in the large build and 7 in the small one (CI run at commit e126dc7). The wait is what makes the write safe, because a line checked against the old value that is still short of its PC queue would otherwise meet the new owner's requests out of order, and a line cannot reach a full queue while its PHY is down. A bounded wait with an error response would leave software unable to tell when the granule is safe to hand over. So software must not write EXTENT or OWNER while it holds a PHY down with host traffic queued, and a bus watchdog must allow for a forced refresh (tRFCab plus the queue's drain) when queues are loaded.
    * - A burst that is both malformed and aimed at another host's extent is logged as a protocol error only.
      - The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe.
    * - The ingress read tracker's oldest-first R pick is approximate.
