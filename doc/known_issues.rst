@@ -22,7 +22,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - With a tick period under 8 x tRFCpb more forced REFabs occur.
      - The two shared refresh timers allow two REFpbs in flight per PC.
    * - A bank that a row-hit stream keeps busy is refreshed only by forced REFabs, which stop the whole PC for tRFCab.
-     - Per-bank refresh takes idle banks only, as the refresh engine of the requirements is written, so a bank with queued requests is never chosen and reaches its postponement limit. In row_hit_refresh_due every one of the 10 refreshes of the streamed bank was a REFab, in both builds. Closing that bank early for a REFpb was not built.
+     - Per-bank refresh takes idle banks only, as the refresh engine item of the Units list of the requirements gives it (round-robin over idle banks, forced all-bank refresh when credits run out), so a bank with queued requests is never chosen and reaches its postponement limit. In row_hit_refresh_due every one of the 10 refreshes of the streamed bank was a REFab, in both builds. Closing that bank early for a REFpb was not built.
    * - Write batches are short under random traffic.
      - In the large build perf_full averages 1.72 WRs per write batch (1.53 to 1.91 per PC), because the scheduler also enters write mode whenever no read is eligible, often with only a few writes queued, and returns to reads at the low watermark (2 queued writes in the large build). The large build meets the bandwidth target with it. In the small build, which misses that target, write watermarks from 2 to 8 and longer batches gave no gain (probes on copies), so batching is not the cause there. No figure of the requirements bounds the batch length, so the test reports it without a bound.
    * - The crossing to the hot rate with every bank at its postponement limit is reached only with the limit lowered.
