@@ -92,6 +92,10 @@ void RegionTraffic::restrict_to(const std::vector<int>& buckets) {
   }
 }
 
+void RegionTraffic::leave_out(const std::function<bool(uint64_t)>& skip) {
+  lines_.erase(std::remove_if(lines_.begin(), lines_.end(), skip), lines_.end());
+}
+
 AxiBurst RegionTraffic::random_line_burst(uint64_t line) {
   AxiBurst b = line_burst(line_addr(line), uint32_t(rng_.below(4)));
   const uint64_t pick = rng_.below(10);

@@ -2,6 +2,7 @@
 #define MIG_HELPERS_H
 
 #include <cstdint>
+#include <functional>
 #include <set>
 #include <string>
 #include <vector>
@@ -10,6 +11,7 @@
 
 // REGISTERS
 constexpr uint32_t kRegCtrl = 0x010;
+constexpr uint32_t kRegTimWr = 0x130;
 constexpr uint32_t kRegTrefi = 0x180;
 constexpr uint32_t kRegRefLimits = 0x184;
 constexpr uint32_t kRegThermCtrl = 0x200;
@@ -69,6 +71,7 @@ class RegionTraffic {
  public:
   RegionTraffic(TopBench& tb, const MigSetup& setup, uint64_t seed);
   void restrict_to(const std::vector<int>& buckets);
+  void leave_out(const std::function<bool(uint64_t)>& skip);
   void cycle();
   AxiBurst random_line_burst(uint64_t line);
 
