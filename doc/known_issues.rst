@@ -89,13 +89,13 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The checker bounds it in lane allocations (``a_write_lane_wait``) and in cycles only while the head holds its lane grant (``a_write_pc_wait``). A lane grant whose channel loses its PC credit can pass on with no allocation. Read heads are bounded in cycles (``a_read_wait``). The conditions that the second entry target another PC and, for a write, another lane cannot change the choice, because such an entry could not request anyway, so a fault that drops them is not caught.
    * - The router window tests separate the window from in-order service by a few percent.
      - Under a lasting overload of one PC a channel's long-run rate is fixed by its share of that PC, so router_hot_pc holds the PC full with writes and checks only the reads of other PCs against a bound from the window rule and a round-robin wait. In-order service missed it by a few percent (0.83 to 0.91 of the reference), and one port reached 0.92 of the reference against 0.99 for the other. router_hot_mig does not assert that a pass happened, which the cover points of the router checker show in ``make coverage`` only. The model handles EXTENT and OWNER writes that revoke, so router_hot_fence lets a port go idle before its granule comes back.
-   * - No test makes the migration engine's copy read pass a blocked head in the router.
-     - The cover point ``c_pass_mig_read`` of the router checker is never hit, so it is not in the test plan's list. The engine keeps at most 4 lines of a bucket in flight, so its read channel seldom holds two requests, and no test places a copy read behind one blocked at a full PC. The copy write's pass point ``c_pass_mig_write`` is hit (4 times).
+   * - Only a directed test makes the migration engine's copy read pass a blocked head in the router, and its check of the pass rests on a timing the ports do not show.
+     - router_mig_read_pass hits ``c_pass_mig_read`` (4 times in each build on its seed) with a layout made for it. Offset 0 of every moving bucket is alone on a PC that port 1 holds full with one write in flight at a time, and tWR is raised to 40. No other test hits the point, because the engine keeps at most 4 lines of a bucket in flight and random traffic seldom blocks one copy read at a full PC while the next targets another PC. The architecture lets up to three copy reads pass one that waits, but on seeds 1 to 8 of the small build one or two did, because the later copy reads reached the router only after the waiting one was queued. The test reads a pass from B counts and column commands and takes it that a queue entry leaves at most 3 cycles before its command appears, which neither the specification nor the architecture gives. It missed one pass of four on two of those seeds (a REFpb held the passing read), so it requires a pass in only half of the buckets.
    * - A migration line waits long behind a PC held full.
      - Each copy's fence waits for the requests in flight before it, and with one PC full the large build took about 500 cycles per line in router_hot_mig until the hot traffic was cut. No figure of the requirements bounds it, and the rate cap is met.
    * - CI takes 70.1 minutes on two cores, over the half hour it aims at.
      - make test is 45.7 minutes of it, with the large-build top-level benches the longest (22.4 minutes) and the large migration benches next (11.2 minutes), then mutants (14.6 minutes) and formal (5.5 minutes). The run had its two cores to itself, while a layout, ``make synth`` and other tests ran on the other six, so memory bandwidth was shared. The run before took 77.4 minutes with 17 fewer passing checks, so the figure moves by several minutes with what the other cores are doing.
    * - The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads.
      - Larger models did not finish in five minutes. ``model/README.md`` lists what each leaves out.
-   * - In the small build's migration tests, buckets 60 to 63 stand as spare entries that hosts never touch.
-     - Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot.
+   * - In the small build's migration tests but one, buckets 60 to 63 stand as spare entries that hosts never touch.
+     - Every slot a one-stack table uses must be distinct, so a test frees a target slot by pointing a spare entry at the moving bucket's slot. router_mig_read_pass instead gives the region a budget of 128 slots and has no spare entries.

@@ -256,6 +256,12 @@ test adds to these checks.
      - router_hot_mig (``dv/top_mig``)
      - the migration ends as loaded with copies on the hot PC, read-back of the region, and
        enough host traffic during the copy
+   * - copy read past a copy read waiting at a full PC
+     - router_mig_read_pass (``dv/top_mig``)
+     - a copy read to another PC issued while the hot PC holds only hot writes and the earlier
+       copy read is not queued, in at least half of the buckets, the waiting copy read queued by
+       the bound of Router window, every copy read after that of the line four below it, the
+       migration ends as loaded and the region reads back
 
 Router window
 ~~~~~~~~~~~~~
@@ -292,6 +298,32 @@ the window the small build reached 0.92 to 0.99 against the same shares. Under a
 overload a channel's rate is fixed by its share of the hot PC whatever the window does, because
 its lines to one PC keep their order, so only the read channels, whose hot share the PC can serve,
 show the window.
+
+router_mig_read_pass makes a copy read pass another one. Region 0 starts 15 lines into a 16-line
+column group, so offset 0 of a bucket is alone on its PC, and the buckets that move are those whose
+offset 0 falls on the hot PC. Port 1 holds that PC full with writes to one bank, each at a row of
+its own and one in flight at a time, and tWR is set to 40, so the bank frees at most one queue
+entry in 58 cycles (WL + 2 + tWR + tRP + tRCD). Host traffic keeps off the moving buckets, the PCs
+of their old locations and the hot lane. The test reads the pass from the ports as follows.
+
+* A write's B comes only once the write is in its PC queue, and we take it that an entry leaves
+  the queue at most 3 cycles before its column command appears. When the B count of the hot writes
+  at cycle t - 3, less the WRs seen on the hot PC up to t, equals the queue depth, the queue held
+  only hot writes at t - 3.
+* A copy read seen on another PC at or before t - 3, while the offset 0 copy read of its bucket has
+  not been issued, was admitted before that copy read, which the engine sent first.
+* After such a pass only the engine's read channel and port 1's write channel have lines for the
+  hot PC, and its arbiter is round robin, so the waiting copy read must be queued by the second
+  entry the PC frees, plus 4 cycles for the credit return and the router. A queue that still holds
+  only hot writes after that fails the test.
+* A line starts only once the line four below it is done, so every copy read must follow that of
+  the line four below it, and at most three copy reads can pass one that waits.
+
+At least half of the buckets must show a pass, because a REFpb of the passing copy read's bank can
+hold its RD past the next free entry, and the hot PC must be full in at least half of the cycles
+of the migration. On seed 1 each of the 4 buckets showed one pass in both builds, and
+``c_pass_mig_read`` counted 4 in each, so the ports showed every pass the router made. On seeds 1
+to 8 of the small build the test saw 3 to 8 passes against 4 to 8 counted by the cover point.
 
 Outcomes where requests meet
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -848,10 +880,10 @@ signals inside the unit, and will move with the unit when its internals change.
      - an idle PRE dropped because a request to its bank arrived in its cycle, and a request to the
        bank arriving while the idle PRE is on the row bus
      - internal (idle-close request)
-   * - ``c_pass_port_read``, ``c_pass_port_write``, ``c_pass_mig_write``
+   * - ``c_pass_port_read``, ``c_pass_port_write``, ``c_pass_mig_read``, ``c_pass_mig_write``
      - hbc_stack_router_chk
-     - a port's read, a port's write and the migration engine's copy write admitted from the second
-       window entry ahead of a head that cannot request
+     - a port's read, a port's write and the migration engine's copy read and copy write admitted
+       from the second window entry ahead of a head that cannot request
      - internal (router window)
 
 Results
