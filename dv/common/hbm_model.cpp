@@ -1,6 +1,7 @@
 #include "hbm_model.h"
 
 #include <algorithm>
+#include <climits>
 #include <cstdio>
 #include <cstring>
 
@@ -8,6 +9,7 @@ namespace {
 
 const int64_t kNever = INT64_MIN / 4;
 const size_t kMaxMessages = 200;
+const int64_t kLongestSpacing = 2048;  // above every register value plus WL + 2
 
 int bank_group(int bank) { return (bank >> 2) & 3; }
 
@@ -122,6 +124,49 @@ uint64_t HbmPcModel::rule_count(const std::string& rule) const {
   return it == rule_counts_.end() ? 0 : it->second;
 }
 
+// TIMING WRITES
+void HbmPcModel::retime(uint64_t cycle, const HbmTiming& before) {
+  retimes_.push_back(Retime{int64_t(cycle), before, {}});
+}
+
+int HbmPcModel::landed(int HbmTiming::*field, bool raised) const {
+  int count = 0;
+  for (size_t i = 0; i < retimes_.size(); i++) {
+    const int after = i + 1 < retimes_.size() ? retimes_[i + 1].before.*field : timing_->*field;
+    const Retime& r = retimes_[i];
+    if ((after > r.before.*field) != raised) continue;
+    count += std::find(r.landed.begin(), r.landed.end(), field) != r.landed.end();
+  }
+  return count;
+}
+
+// Each value is held from the cycle its write names to the cycle the next write names, both
+// included, so a command in either of those cycles may take the older or the newer value. The
+// bound is the smallest value held anywhere from the start of the spacing to its end.
+int HbmPcModel::need(int HbmTiming::*field, int extra, int64_t start, int64_t t) {
+  int value = timing_->*field;
+  if (retimes_.empty() || t - start >= kLongestSpacing) return extra + value;
+  int bound = INT_MAX;
+  int64_t end = INT64_MAX;
+  for (size_t i = retimes_.size(); i-- > 0;) {
+    Retime& r = retimes_[i];
+    const int before = r.before.*field;
+    if (r.cycle <= t && end >= start) bound = std::min(bound, value);
+
+    // a write that lands inside this spacing
+    const bool running = start <= r.cycle && t > r.cycle && start + extra + before > r.cycle + 1;
+    const bool ended = t - start <= extra + std::max(before, value) + kLandingSlack;
+    if (before != value && running && ended && std::find(r.landed.begin(), r.landed.end(), field) == r.landed.end())
+      r.landed.push_back(field);
+
+    value = before;
+    end = r.cycle;
+    if (end < start) break;
+  }
+  if (end >= start) bound = std::min(bound, value);
+  return extra + bound;
+}
+
 void HbmPcModel::flag(int64_t cycle, const char* rule, const std::string& detail) {
   violations_++;
   rule_counts_[rule]++;
@@ -197,29 +242,33 @@ void HbmPcModel::apply_col(int64_t t, const HbmColCmd& col) {
   } else {
     col_row_ = b.row;
   }
-  if (t - b.act < tm.rcd) {
-    std::snprintf(detail, sizeof detail, "%s bank %d %lld after ACT", cmd, col.bank, (long long)(t - b.act));
+  int need_rcd = need(&HbmTiming::rcd, 0, b.act, t);
+  if (t - b.act < need_rcd) {
+    std::snprintf(detail, sizeof detail, "%s bank %d %lld after ACT, needs %d", cmd, col.bank, (long long)(t - b.act),
+                  need_rcd);
     flag(t, "tRCD", detail);
   }
   for (int g = 0; g < 4; g++) {
-    int need = g == bg ? tm.ccd_l : tm.ccd_s;
-    if (t - last_col_[g] < need) {
-      std::snprintf(detail, sizeof detail, "%s bank %d %lld after column command to group %d", cmd, col.bank,
-                    (long long)(t - last_col_[g]), g);
+    int need_ccd = need(g == bg ? &HbmTiming::ccd_l : &HbmTiming::ccd_s, 0, last_col_[g], t);
+    if (t - last_col_[g] < need_ccd) {
+      std::snprintf(detail, sizeof detail, "%s bank %d %lld after column command to group %d, needs %d", cmd,
+                    col.bank, (long long)(t - last_col_[g]), g, need_ccd);
       flag(t, g == bg ? "tCCD_L" : "tCCD_S", detail);
     }
   }
-  if (t - last_refab_ < tm.rfcab) {
-    std::snprintf(detail, sizeof detail, "%s %lld after REFab", cmd, (long long)(t - last_refab_));
+  int need_rfcab = need(&HbmTiming::rfcab, 0, last_refab_, t);
+  if (t - last_refab_ < need_rfcab) {
+    std::snprintf(detail, sizeof detail, "%s %lld after REFab, needs %d", cmd, (long long)(t - last_refab_),
+                  need_rfcab);
     flag(t, "tRFCab", detail);
   }
 
   if (!col.write) {
     for (int g = 0; g < 4; g++) {
-      int need = tm.wl + 2 + (g == bg ? tm.wtr_l : tm.wtr_s);
-      if (t - last_wr_bg_[g] < need) {
-        std::snprintf(detail, sizeof detail, "RD bank %d %lld after WR to group %d", col.bank,
-                      (long long)(t - last_wr_bg_[g]), g);
+      int need_wtr = need(g == bg ? &HbmTiming::wtr_l : &HbmTiming::wtr_s, tm.wl + 2, last_wr_bg_[g], t);
+      if (t - last_wr_bg_[g] < need_wtr) {
+        std::snprintf(detail, sizeof detail, "RD bank %d %lld after WR to group %d, needs %d", col.bank,
+                      (long long)(t - last_wr_bg_[g]), g, need_wtr);
         flag(t, g == bg ? "tWTR_L" : "tWTR_S", detail);
       }
     }
@@ -232,8 +281,10 @@ void HbmPcModel::apply_col(int64_t t, const HbmColCmd& col) {
     last_rd_any_ = t;
     reads_++;
   } else {
-    if (t - last_rd_any_ < tm.rtw) {
-      std::snprintf(detail, sizeof detail, "WR bank %d %lld after RD", col.bank, (long long)(t - last_rd_any_));
+    int need_rtw = need(&HbmTiming::rtw, 0, last_rd_any_, t);
+    if (t - last_rd_any_ < need_rtw) {
+      std::snprintf(detail, sizeof detail, "WR bank %d %lld after RD, needs %d", col.bank,
+                    (long long)(t - last_rd_any_), need_rtw);
       flag(t, "tRTW", detail);
     }
     PendingWrite w;
@@ -254,16 +305,22 @@ void HbmPcModel::close_bank(int64_t t, int bank, const char* cmd) {
   const HbmTiming& tm = *timing_;
   Bank& b = banks_[bank];
   char detail[160];
-  if (t - b.act < tm.ras) {
-    std::snprintf(detail, sizeof detail, "%s closes bank %d %lld after ACT", cmd, bank, (long long)(t - b.act));
+  int need_ras = need(&HbmTiming::ras, 0, b.act, t);
+  if (t - b.act < need_ras) {
+    std::snprintf(detail, sizeof detail, "%s closes bank %d %lld after ACT, needs %d", cmd, bank,
+                  (long long)(t - b.act), need_ras);
     flag(t, "tRAS", detail);
   }
-  if (t - b.wr < tm.wl + 2 + tm.wr) {
-    std::snprintf(detail, sizeof detail, "%s closes bank %d %lld after WR", cmd, bank, (long long)(t - b.wr));
+  int need_wr = need(&HbmTiming::wr, tm.wl + 2, b.wr, t);
+  if (t - b.wr < need_wr) {
+    std::snprintf(detail, sizeof detail, "%s closes bank %d %lld after WR, needs %d", cmd, bank,
+                  (long long)(t - b.wr), need_wr);
     flag(t, "tWR", detail);
   }
-  if (t - b.rd < tm.rtp) {
-    std::snprintf(detail, sizeof detail, "%s closes bank %d %lld after RD", cmd, bank, (long long)(t - b.rd));
+  int need_rtp = need(&HbmTiming::rtp, 0, b.rd, t);
+  if (t - b.rd < need_rtp) {
+    std::snprintf(detail, sizeof detail, "%s closes bank %d %lld after RD, needs %d", cmd, bank,
+                  (long long)(t - b.rd), need_rtp);
     flag(t, "tRTP", detail);
   }
   b.open = false;
@@ -286,8 +343,10 @@ void HbmPcModel::apply_row(int64_t t, const HbmRowCmd& row) {
     flag(t, "address", detail);
     return;
   }
-  if (t - last_refab_ < tm.rfcab) {
-    std::snprintf(detail, sizeof detail, "%s %lld after REFab", cmd, (long long)(t - last_refab_));
+  int need_rfcab = need(&HbmTiming::rfcab, 0, last_refab_, t);
+  if (t - last_refab_ < need_rfcab) {
+    std::snprintf(detail, sizeof detail, "%s %lld after REFab, needs %d", cmd, (long long)(t - last_refab_),
+                  need_rfcab);
     flag(t, "tRFCab", detail);
   }
 
@@ -303,31 +362,38 @@ void HbmPcModel::apply_row(int64_t t, const HbmRowCmd& row) {
         std::snprintf(detail, sizeof detail, "ACT to open bank %d (row %d)", row.bank, b.row);
         flag(t, "bank_state", detail);
       }
-      if (t - b.close < tm.rp) {
-        std::snprintf(detail, sizeof detail, "ACT bank %d %lld after precharge", row.bank, (long long)(t - b.close));
+      int need_rp = need(&HbmTiming::rp, 0, b.close, t);
+      if (t - b.close < need_rp) {
+        std::snprintf(detail, sizeof detail, "ACT bank %d %lld after precharge, needs %d", row.bank,
+                      (long long)(t - b.close), need_rp);
         flag(t, "tRP", detail);
       }
-      if (t - b.act < tm.rc) {
-        std::snprintf(detail, sizeof detail, "ACT bank %d %lld after ACT", row.bank, (long long)(t - b.act));
+      int need_rc = need(&HbmTiming::rc, 0, b.act, t);
+      if (t - b.act < need_rc) {
+        std::snprintf(detail, sizeof detail, "ACT bank %d %lld after ACT, needs %d", row.bank, (long long)(t - b.act),
+                      need_rc);
         flag(t, "tRC", detail);
       }
-      if (t - b.refpb < tm.rfcpb) {
-        std::snprintf(detail, sizeof detail, "ACT bank %d %lld after REFpb", row.bank, (long long)(t - b.refpb));
+      int need_rfcpb = need(&HbmTiming::rfcpb, 0, b.refpb, t);
+      if (t - b.refpb < need_rfcpb) {
+        std::snprintf(detail, sizeof detail, "ACT bank %d %lld after REFpb, needs %d", row.bank,
+                      (long long)(t - b.refpb), need_rfcpb);
         flag(t, "tRFCpb", detail);
       }
       for (int j = 0; j < kBanks; j++) {
         if (j == row.bank) continue;
         bool same = bank_group(j) == bg;
-        int need = same ? tm.rrd_l : tm.rrd_s;
-        if (t - banks_[j].act < need) {
-          std::snprintf(detail, sizeof detail, "ACT bank %d %lld after ACT bank %d", row.bank,
-                        (long long)(t - banks_[j].act), j);
+        int need_rrd = need(same ? &HbmTiming::rrd_l : &HbmTiming::rrd_s, 0, banks_[j].act, t);
+        if (t - banks_[j].act < need_rrd) {
+          std::snprintf(detail, sizeof detail, "ACT bank %d %lld after ACT bank %d, needs %d", row.bank,
+                        (long long)(t - banks_[j].act), j, need_rrd);
           flag(t, same ? "tRRD_L" : "tRRD_S", detail);
         }
       }
-      if (act_times_.size() == 4 && t - act_times_.front() < tm.faw) {
-        std::snprintf(detail, sizeof detail, "ACT bank %d is the fifth in %lld cycles", row.bank,
-                      (long long)(t - act_times_.front() + 1));
+      int need_faw = act_times_.size() == 4 ? need(&HbmTiming::faw, 0, act_times_.front(), t) : 0;
+      if (act_times_.size() == 4 && t - act_times_.front() < need_faw) {
+        std::snprintf(detail, sizeof detail, "ACT bank %d is the fifth in %lld cycles, tFAW %d", row.bank,
+                      (long long)(t - act_times_.front() + 1), need_faw);
         flag(t, "tFAW", detail);
       }
       act_times_.push_back(t);
@@ -365,17 +431,22 @@ void HbmPcModel::apply_row(int64_t t, const HbmRowCmd& row) {
         std::snprintf(detail, sizeof detail, "REFpb to open bank %d", row.bank);
         flag(t, "bank_state", detail);
       }
-      if (t - b.close < tm.rp) {
-        std::snprintf(detail, sizeof detail, "REFpb bank %d %lld after precharge", row.bank, (long long)(t - b.close));
+      int need_rp = need(&HbmTiming::rp, 0, b.close, t);
+      if (t - b.close < need_rp) {
+        std::snprintf(detail, sizeof detail, "REFpb bank %d %lld after precharge, needs %d", row.bank,
+                      (long long)(t - b.close), need_rp);
         flag(t, "tRP", detail);
       }
-      if (t - b.refpb < tm.rfcpb) {
-        std::snprintf(detail, sizeof detail, "REFpb bank %d %lld after REFpb", row.bank, (long long)(t - b.refpb));
+      int need_rfcpb = need(&HbmTiming::rfcpb, 0, b.refpb, t);
+      if (t - b.refpb < need_rfcpb) {
+        std::snprintf(detail, sizeof detail, "REFpb bank %d %lld after REFpb, needs %d", row.bank,
+                      (long long)(t - b.refpb), need_rfcpb);
         flag(t, "tRFCpb", detail);
       }
-      if (t - last_refpb_any_ < tm.rrefd) {
-        std::snprintf(detail, sizeof detail, "REFpb bank %d %lld after REFpb", row.bank,
-                      (long long)(t - last_refpb_any_));
+      int need_rrefd = need(&HbmTiming::rrefd, 0, last_refpb_any_, t);
+      if (t - last_refpb_any_ < need_rrefd) {
+        std::snprintf(detail, sizeof detail, "REFpb bank %d %lld after REFpb, needs %d", row.bank,
+                      (long long)(t - last_refpb_any_), need_rrefd);
         flag(t, "tRREFD", detail);
       }
       b.refpb = t;
@@ -393,12 +464,16 @@ void HbmPcModel::apply_row(int64_t t, const HbmRowCmd& row) {
           flag(t, "bank_state", detail);
         }
       }
-      if (t - last_pre_any_ < tm.rp) {
-        std::snprintf(detail, sizeof detail, "REFab %lld after precharge", (long long)(t - last_pre_any_));
+      int need_rp = need(&HbmTiming::rp, 0, last_pre_any_, t);
+      if (t - last_pre_any_ < need_rp) {
+        std::snprintf(detail, sizeof detail, "REFab %lld after precharge, needs %d", (long long)(t - last_pre_any_),
+                      need_rp);
         flag(t, "tRP", detail);
       }
-      if (t - last_refpb_any_ < tm.rfcpb) {
-        std::snprintf(detail, sizeof detail, "REFab %lld after REFpb", (long long)(t - last_refpb_any_));
+      int need_rfcpb = need(&HbmTiming::rfcpb, 0, last_refpb_any_, t);
+      if (t - last_refpb_any_ < need_rfcpb) {
+        std::snprintf(detail, sizeof detail, "REFab %lld after REFpb, needs %d", (long long)(t - last_refpb_any_),
+                      need_rfcpb);
         flag(t, "tRFCpb", detail);
       }
       last_refab_ = t;

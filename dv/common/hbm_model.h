@@ -75,6 +75,18 @@ class HbmPcModel {
   void poke_line(int bank, int row, int col, const uint8_t in[64]);
   void clear_contents();
 
+  // A write of the timing registers. The command of edge(cycle) is the first that may take the new
+  // values, and every later command must. A spacing that starts at or before that cycle lasts at
+  // least the smaller of the old and new value, as Refused writes in the interface specification
+  // gives it. before holds the values up to the write, and the timing passed to the constructor
+  // already holds the new ones.
+  void retime(uint64_t cycle, const HbmTiming& before);
+  // Writes of one register that took effect inside a running spacing of that register, which a
+  // later command then ended within the longer of the two values plus kLandingSlack.
+  static const int kLandingSlack = 20;
+  int landed(int HbmTiming::*field, bool raised) const;
+  size_t retimes() const { return retimes_.size(); }
+
   uint64_t violations() const { return violations_; }
   const std::vector<std::string>& messages() const { return messages_; }
 
@@ -127,6 +139,11 @@ class HbmPcModel {
     int row;
     int64_t act, close, rd, wr, refpb;
   };
+  struct Retime {
+    int64_t cycle;
+    HbmTiming before;
+    std::vector<int HbmTiming::*> landed;
+  };
   struct PendingRead {
     int64_t due;
     std::array<uint8_t, 64> data;
@@ -138,6 +155,7 @@ class HbmPcModel {
   };
 
   void flag(int64_t cycle, const char* rule, const std::string& detail);
+  int need(int HbmTiming::*field, int extra, int64_t start, int64_t t);
   void clear_credits();
   void apply_col(int64_t t, const HbmColCmd& col);
   void apply_row(int64_t t, const HbmRowCmd& row);
@@ -150,6 +168,7 @@ class HbmPcModel {
 
   std::string name_;
   const HbmTiming* timing_;
+  std::vector<Retime> retimes_;
 
   std::array<Bank, kBanks> banks_;
   std::deque<int64_t> act_times_;  // last four ACTs, for tFAW

@@ -51,9 +51,17 @@ class Script {
   }
   void drop_beat(int64_t t) { beats_.erase(t); }
   void tick(int64_t t) { ticks_.insert(t); }
+  // Register write driven in cycle t, so the command of t + 1 is the first that may take it.
+  void write(int64_t t, int HbmTiming::*field, int value) { writes_[t].push_back({field, value}); }
 
   void run(int64_t until) {
     for (; now_ <= until; now_++) {
+      auto w = writes_.find(now_);
+      if (w != writes_.end()) {
+        const HbmTiming before = timing_;
+        for (const auto& field_value : w->second) timing_.*field_value.first = field_value.second;
+        model_.retime(uint64_t(now_ + 1), before);
+      }
       HbmRowCmd r{false, 0, 0, 0};
       HbmColCmd c{false, false, 0, 0};
       if (rows_.count(now_)) r = rows_[now_];
@@ -84,6 +92,7 @@ class Script {
   std::map<int64_t, HbmColCmd> cols_;
   std::map<int64_t, Beat> beats_;
   std::set<int64_t> ticks_;
+  std::map<int64_t, std::vector<std::pair<int HbmTiming::*, int>>> writes_;
   std::map<int64_t, Beat> rdata_;
 };
 
@@ -283,6 +292,89 @@ void timing_rules() {
   refab_col.rd(7, 0);
   refab_col.run(40);
   report("tRFCab column flagged", refab_col.model().rule_count("tRFCab") == 2, first_message(refab_col.model()));
+}
+
+// TIMING WRITES
+// A spacing that starts before the write takes effect lasts at least the smaller value, and one
+// that starts later takes the new value. A write is driven in cycle k here, so commands of k + 1
+// may take either value and those from k + 2 on must take the new one.
+void retime_rules() {
+  HbmTiming slow_rcd = HbmTiming::defaults();
+  slow_rcd.rcd = 40;
+  rule_pair("tRCD", [](Script& s, bool bad) {
+    s.act(0, 0);
+    s.write(10, &HbmTiming::rcd, 6);
+    s.rd(bad ? 10 : 11, 0);
+  }, slow_rcd);
+  rule_pair("tRCD", [](Script& s, bool bad) {
+    s.write(3, &HbmTiming::rcd, 40);
+    s.act(bad ? 5 : 4, 0);
+    s.rd(10, 0);
+  });
+  rule_pair("tRCD", [](Script& s, bool bad) {
+    s.act(0, 0);
+    s.write(3, &HbmTiming::rcd, 40);
+    s.rd(bad ? 5 : 6, 0);
+  });
+  HbmTiming slow_rp = HbmTiming::defaults();
+  slow_rp.rp = 30;
+  rule_pair("tRP", [](Script& s, bool bad) {
+    s.act(0, 0);
+    s.pre(16, 0);
+    s.write(17, &HbmTiming::rp, 4);
+    s.write(18, &HbmTiming::rp, 20);
+    s.act(bad ? 19 : 20, 0);
+  }, slow_rp);
+  rule_pair("tWR", [](Script& s, bool bad) {
+    s.act(0, 0);
+    s.wr(6, 0);
+    s.write(8, &HbmTiming::wr, 30);
+    s.pre(bad ? 18 : 19, 0);
+  });
+  rule_pair("tWR", [](Script& s, bool bad) {
+    s.act(0, 0);
+    s.write(4, &HbmTiming::wr, 30);
+    s.wr(6, 0);
+    s.pre(bad ? 41 : 42, 0);
+  });
+  rule_pair("tFAW", [](Script& s, bool bad) {
+    s.act(0, 0);
+    s.act(2, 4);
+    s.act(4, 8);
+    s.act(6, 12);
+    s.write(7, &HbmTiming::faw, 12);
+    s.act(bad ? 7 : 8, 1);
+  });
+  rule_pair("tFAW", [](Script& s, bool bad) {
+    s.write(2, &HbmTiming::faw, 12);
+    s.act(4, 0);
+    s.act(6, 4);
+    s.act(8, 8);
+    s.act(10, 12);
+    s.act(bad ? 15 : 16, 1);
+  });
+
+  // landing counts
+  Script inside(slow_rcd);
+  inside.act(0, 0);
+  inside.write(20, &HbmTiming::rcd, 6);
+  inside.rd(22, 0);
+  inside.run(60);
+  Script late(slow_rcd);
+  late.act(0, 0);
+  late.write(39, &HbmTiming::rcd, 6);
+  late.rd(45, 0);
+  late.act(50, 4);
+  late.write(52, &HbmTiming::rcd, 40);
+  late.rd(111, 4);
+  late.run(200);
+  report("tRCD write landed", inside.model().landed(&HbmTiming::rcd, false) == 1 &&
+                                  inside.model().landed(&HbmTiming::rcd, true) == 0 && inside.model().violations() == 0,
+         "landed " + std::to_string(inside.model().landed(&HbmTiming::rcd, false)) + " " + first_message(inside.model()));
+  report("tRCD write not landed", late.model().landed(&HbmTiming::rcd, false) == 0 &&
+                                      late.model().landed(&HbmTiming::rcd, true) == 0 && late.model().violations() == 0,
+         "landed " + std::to_string(late.model().landed(&HbmTiming::rcd, false)) + " lowered and " +
+             std::to_string(late.model().landed(&HbmTiming::rcd, true)) + " raised " + first_message(late.model()));
 }
 
 // BANK STATE RULES
@@ -716,6 +808,7 @@ void deadline_rules() {
 
 int main() {
   timing_rules();
+  retime_rules();
   bank_state_rules();
   data_rules();
   refresh_rules();
