@@ -180,7 +180,9 @@ Properties
      - every command keeps the timing and bank-state rules of the interface specification, checked
        against a model of the last command per bank, per bank group and per PC that is computed
        from the raw timing registers. Every bank counts as open after a reset, because the HBM
-       keeps its banks.
+       keeps its banks. In simulation each spacing is held to the smallest register value held
+       since it started, as Refused writes allows for a write, and the formal harnesses hold the
+       registers constant and use them directly.
    * - ``recovery_first``
      - scheduler
      - after a reset the first command is a PREA, issued only after a cycle with ``recovered``

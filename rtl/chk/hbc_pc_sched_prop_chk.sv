@@ -59,7 +59,6 @@ module hbc_pc_sched_prop_chk
   logic [  BG_W-1:0] row_group;
   logic [  BG_W-1:0] col_group;
   logic [      10:0] wr_to_pre;
-  logic [      10:0] wr_to_rd_s;
   logic [      10:0] wr_to_rd_l;
 
   assign act        = row_cmd.valid && (row_cmd.op == ROW_ACT);
@@ -74,7 +73,6 @@ module hbc_pc_sched_prop_chk
   assign row_group  = row_cmd.bank[BANK_W-1-:BG_W];
   assign col_group  = col_cmd.bank[BANK_W-1-:BG_W];
   assign wr_to_pre  = 11'(WRITE_LATENCY + 2) + 11'(cfg_timing.wr);
-  assign wr_to_rd_s = 11'(WRITE_LATENCY + 2) + 11'(cfg_timing.wtr_s);
   assign wr_to_rd_l = 11'(WRITE_LATENCY + 2) + 11'(cfg_timing.wtr_l);
 
   // BANK MODEL
@@ -157,6 +155,232 @@ module hbc_pc_sched_prop_chk
     end
   end
 
+  // TIMING IN FORCE
+  // The checker sees a register write with the command of edge n, which still takes the old
+  // value, and commands from edge n + 2 on take the new one. A spacing that starts before then
+  // lasts at least the smaller value, so each spacing counter keeps the smallest value held since
+  // its start. The formal harnesses hold the registers constant and use them as they are.
+  typedef logic [9:0] span_t;
+
+  span_t [ NUM_BANKS-1:0] need_rcd;
+  span_t [ NUM_BANKS-1:0] need_ras;
+  span_t [ NUM_BANKS-1:0] need_rc;
+  span_t [ NUM_BANKS-1:0] need_rp;
+  span_t [ NUM_BANKS-1:0] need_rtp;
+  span_t [ NUM_BANKS-1:0] need_wr;
+  span_t [ NUM_BANKS-1:0] need_rfcpb;
+  span_t [NUM_GROUPS-1:0] need_rrd_s;
+  span_t [NUM_GROUPS-1:0] need_rrd_l;
+  span_t [NUM_GROUPS-1:0] need_ccd_s;
+  span_t [NUM_GROUPS-1:0] need_ccd_l;
+  span_t [NUM_GROUPS-1:0] need_wtr_s;
+  span_t [NUM_GROUPS-1:0] need_wtr_l;
+  span_t                  need_faw;
+  span_t                  need_rtw;
+  span_t                  need_any_rp;
+  span_t                  need_rrefd;
+  span_t                  need_any_rfcpb;
+  span_t                  need_rfcab;
+
+`ifdef FORMAL
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      need_rcd[b]   = span_t'(cfg_timing.rcd);
+      need_ras[b]   = span_t'(cfg_timing.ras);
+      need_rc[b]    = span_t'(cfg_timing.rc);
+      need_rp[b]    = span_t'(cfg_timing.rp);
+      need_rtp[b]   = span_t'(cfg_timing.rtp);
+      need_wr[b]    = span_t'(cfg_timing.wr);
+      need_rfcpb[b] = span_t'(cfg_timing.rfcpb);
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      need_rrd_s[g] = span_t'(cfg_timing.rrd_s);
+      need_rrd_l[g] = span_t'(cfg_timing.rrd_l);
+      need_ccd_s[g] = span_t'(cfg_timing.ccd_s);
+      need_ccd_l[g] = span_t'(cfg_timing.ccd_l);
+      need_wtr_s[g] = span_t'(cfg_timing.wtr_s);
+      need_wtr_l[g] = span_t'(cfg_timing.wtr_l);
+    end
+    need_faw       = span_t'(cfg_timing.faw);
+    need_rtw       = span_t'(cfg_timing.rtw);
+    need_any_rp    = span_t'(cfg_timing.rp);
+    need_rrefd     = span_t'(cfg_timing.rrefd);
+    need_any_rfcpb = span_t'(cfg_timing.rfcpb);
+    need_rfcab     = span_t'(cfg_timing.rfcab);
+  end
+`else
+  hbc_timing_t                  cfg_q;  // registers one cycle ago
+  hbc_timing_t                  cfg_qq;  // and two cycles ago
+  span_t       [ NUM_BANKS-1:0] act_rcd_q;
+  span_t       [ NUM_BANKS-1:0] act_ras_q;
+  span_t       [ NUM_BANKS-1:0] act_rc_q;
+  span_t       [ NUM_BANKS-1:0] close_rp_q;
+  span_t       [ NUM_BANKS-1:0] rd_rtp_q;
+  span_t       [ NUM_BANKS-1:0] wr_wr_q;
+  span_t       [ NUM_BANKS-1:0] refpb_rfcpb_q;
+  span_t       [NUM_GROUPS-1:0] group_rrd_s_q;
+  span_t       [NUM_GROUPS-1:0] group_rrd_l_q;
+  span_t       [NUM_GROUPS-1:0] group_ccd_s_q;
+  span_t       [NUM_GROUPS-1:0] group_ccd_l_q;
+  span_t       [NUM_GROUPS-1:0] group_wtr_s_q;
+  span_t       [NUM_GROUPS-1:0] group_wtr_l_q;
+  span_t       [           3:0] faw_faw_q;
+  span_t                        any_rtw_q;
+  span_t                        any_rp_q;
+  span_t                        any_rrefd_q;
+  span_t                        any_rfcpb_q;
+  span_t                        refab_rfcab_q;
+
+  function automatic span_t lower(input span_t a, input span_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // The command that restarts a spacing may itself take either of the last two values.
+  function automatic span_t floor_next(input span_t floor, input logic restart, input span_t newer,
+                                       input span_t older);
+    if (restart) begin
+      return lower(newer, older);
+    end
+    return lower(floor, newer);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_q         <= '1;
+      cfg_qq        <= '1;
+      act_rcd_q     <= '1;
+      act_ras_q     <= '1;
+      act_rc_q      <= '1;
+      close_rp_q    <= '1;
+      rd_rtp_q      <= '1;
+      wr_wr_q       <= '1;
+      refpb_rfcpb_q <= '1;
+      group_rrd_s_q <= '1;
+      group_rrd_l_q <= '1;
+      group_ccd_s_q <= '1;
+      group_ccd_l_q <= '1;
+      group_wtr_s_q <= '1;
+      group_wtr_l_q <= '1;
+      faw_faw_q     <= '1;
+      any_rtw_q     <= '1;
+      any_rp_q      <= '1;
+      any_rrefd_q   <= '1;
+      any_rfcpb_q   <= '1;
+      refab_rfcab_q <= '1;
+    end else begin
+      cfg_q  <= cfg_timing;
+      cfg_qq <= cfg_q;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        act_rcd_q[b] <= floor_next(
+            act_rcd_q[b], act && row_bank == BANK_W'(b), span_t'(cfg_q.rcd), span_t'(cfg_qq.rcd)
+        );
+        act_ras_q[b] <= floor_next(
+            act_ras_q[b], act && row_bank == BANK_W'(b), span_t'(cfg_q.ras), span_t'(cfg_qq.ras)
+        );
+        act_rc_q[b] <= floor_next(
+            act_rc_q[b], act && row_bank == BANK_W'(b), span_t'(cfg_q.rc), span_t'(cfg_qq.rc)
+        );
+        close_rp_q[b] <= floor_next(
+            close_rp_q[b],
+            open_q[b] && (prea || (pre && row_bank == BANK_W'(b))),
+            span_t'(cfg_q.rp),
+            span_t'(cfg_qq.rp)
+        );
+        rd_rtp_q[b] <= floor_next(
+            rd_rtp_q[b], rd && col_bank == BANK_W'(b), span_t'(cfg_q.rtp), span_t'(cfg_qq.rtp)
+        );
+        wr_wr_q[b] <= floor_next(
+            wr_wr_q[b], wr && col_bank == BANK_W'(b), span_t'(cfg_q.wr), span_t'(cfg_qq.wr)
+        );
+        refpb_rfcpb_q[b] <= floor_next(
+            refpb_rfcpb_q[b], refpb && row_bank == BANK_W'(b), cfg_q.rfcpb, cfg_qq.rfcpb
+        );
+      end
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        group_rrd_s_q[g] <= floor_next(
+            group_rrd_s_q[g],
+            act && row_group == BG_W'(g),
+            span_t'(cfg_q.rrd_s),
+            span_t'(cfg_qq.rrd_s)
+        );
+        group_rrd_l_q[g] <= floor_next(
+            group_rrd_l_q[g],
+            act && row_group == BG_W'(g),
+            span_t'(cfg_q.rrd_l),
+            span_t'(cfg_qq.rrd_l)
+        );
+        group_ccd_s_q[g] <= floor_next(
+            group_ccd_s_q[g],
+            col_cmd.valid && col_group == BG_W'(g),
+            span_t'(cfg_q.ccd_s),
+            span_t'(cfg_qq.ccd_s)
+        );
+        group_ccd_l_q[g] <= floor_next(
+            group_ccd_l_q[g],
+            col_cmd.valid && col_group == BG_W'(g),
+            span_t'(cfg_q.ccd_l),
+            span_t'(cfg_qq.ccd_l)
+        );
+        group_wtr_s_q[g] <= floor_next(
+            group_wtr_s_q[g],
+            wr && col_group == BG_W'(g),
+            span_t'(cfg_q.wtr_s),
+            span_t'(cfg_qq.wtr_s)
+        );
+        group_wtr_l_q[g] <= floor_next(
+            group_wtr_l_q[g],
+            wr && col_group == BG_W'(g),
+            span_t'(cfg_q.wtr_l),
+            span_t'(cfg_qq.wtr_l)
+        );
+      end
+      if (act) begin
+        faw_faw_q <= {
+          floor_next(faw_faw_q[2], 1'b0, span_t'(cfg_q.faw), span_t'(cfg_qq.faw)),
+          floor_next(faw_faw_q[1], 1'b0, span_t'(cfg_q.faw), span_t'(cfg_qq.faw)),
+          floor_next(faw_faw_q[0], 1'b0, span_t'(cfg_q.faw), span_t'(cfg_qq.faw)),
+          floor_next(faw_faw_q[0], 1'b1, span_t'(cfg_q.faw), span_t'(cfg_qq.faw))
+        };
+      end else begin
+        for (int i = 0; i < 4; i++) begin
+          faw_faw_q[i] <= floor_next(faw_faw_q[i], 1'b0, span_t'(cfg_q.faw), span_t'(cfg_qq.faw));
+        end
+      end
+      any_rtw_q <= floor_next(any_rtw_q, rd, span_t'(cfg_q.rtw), span_t'(cfg_qq.rtw));
+      any_rp_q <= floor_next(any_rp_q, pre || prea, span_t'(cfg_q.rp), span_t'(cfg_qq.rp));
+      any_rrefd_q <= floor_next(any_rrefd_q, refpb, span_t'(cfg_q.rrefd), span_t'(cfg_qq.rrefd));
+      any_rfcpb_q <= floor_next(any_rfcpb_q, refpb, cfg_q.rfcpb, cfg_qq.rfcpb);
+      refab_rfcab_q <= floor_next(refab_rfcab_q, refab, cfg_q.rfcab, cfg_qq.rfcab);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      need_rcd[b]   = lower(act_rcd_q[b], span_t'(cfg_q.rcd));
+      need_ras[b]   = lower(act_ras_q[b], span_t'(cfg_q.ras));
+      need_rc[b]    = lower(act_rc_q[b], span_t'(cfg_q.rc));
+      need_rp[b]    = lower(close_rp_q[b], span_t'(cfg_q.rp));
+      need_rtp[b]   = lower(rd_rtp_q[b], span_t'(cfg_q.rtp));
+      need_wr[b]    = lower(wr_wr_q[b], span_t'(cfg_q.wr));
+      need_rfcpb[b] = lower(refpb_rfcpb_q[b], cfg_q.rfcpb);
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      need_rrd_s[g] = lower(group_rrd_s_q[g], span_t'(cfg_q.rrd_s));
+      need_rrd_l[g] = lower(group_rrd_l_q[g], span_t'(cfg_q.rrd_l));
+      need_ccd_s[g] = lower(group_ccd_s_q[g], span_t'(cfg_q.ccd_s));
+      need_ccd_l[g] = lower(group_ccd_l_q[g], span_t'(cfg_q.ccd_l));
+      need_wtr_s[g] = lower(group_wtr_s_q[g], span_t'(cfg_q.wtr_s));
+      need_wtr_l[g] = lower(group_wtr_l_q[g], span_t'(cfg_q.wtr_l));
+    end
+    need_faw       = lower(faw_faw_q[3], span_t'(cfg_q.faw));
+    need_rtw       = lower(any_rtw_q, span_t'(cfg_q.rtw));
+    need_any_rp    = lower(any_rp_q, span_t'(cfg_q.rp));
+    need_rrefd     = lower(any_rrefd_q, span_t'(cfg_q.rrefd));
+    need_any_rfcpb = lower(any_rfcpb_q, cfg_q.rfcpb);
+    need_rfcab     = lower(refab_rfcab_q, cfg_q.rfcab);
+  end
+`endif
+
   // TIMING RULES
   logic [NUM_BANKS-1:0] close_ok;
   logic                 act_ok;
@@ -170,43 +394,43 @@ module hbc_pc_sched_prop_chk
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      close_ok[b] = elapsed(act_q[b], 11'(cfg_timing.ras)) && elapsed(wr_q[b], wr_to_pre) &&
-          elapsed(rd_q[b], 11'(cfg_timing.rtp));
+      close_ok[b] = elapsed(act_q[b], 11'(need_ras[b])) && elapsed(
+          wr_q[b], 11'(WRITE_LATENCY + 2) + 11'(need_wr[b])) && elapsed(rd_q[b], 11'(need_rtp[b]));
     end
 
     other_groups_ok = 1'b1;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (act && row_group != BG_W'(g)) begin
-        other_groups_ok &= elapsed(group_act_q[g], 11'(cfg_timing.rrd_s));
+        other_groups_ok &= elapsed(group_act_q[g], 11'(need_rrd_s[g]));
       end
       if (col_cmd.valid && col_group != BG_W'(g)) begin
-        other_groups_ok &= elapsed(group_col_q[g], 11'(cfg_timing.ccd_s));
+        other_groups_ok &= elapsed(group_col_q[g], 11'(need_ccd_s[g]));
       end
       if (rd && col_group != BG_W'(g)) begin
-        other_groups_ok &= elapsed(group_wr_q[g], wr_to_rd_s);
+        other_groups_ok &= elapsed(group_wr_q[g], 11'(WRITE_LATENCY + 2) + 11'(need_wtr_s[g]));
       end
     end
 
-    act_ok = !act || (!open_q[row_bank] && elapsed(close_q[row_bank], 11'(cfg_timing.rp)) &&
-                      elapsed(act_q[row_bank], 11'(cfg_timing.rc)) &&
-                      elapsed(refpb_q[row_bank], 11'(cfg_timing.rfcpb)) &&
-                      elapsed(group_act_q[row_group], 11'(cfg_timing.rrd_l)) &&
-                      elapsed(faw_q[3], 11'(cfg_timing.faw)));
+    act_ok = !act || (!open_q[row_bank] && elapsed(close_q[row_bank], 11'(need_rp[row_bank])) &&
+                      elapsed(act_q[row_bank], 11'(need_rc[row_bank])) &&
+                      elapsed(refpb_q[row_bank], 11'(need_rfcpb[row_bank])) &&
+                      elapsed(group_act_q[row_group], 11'(need_rrd_l[row_group])) &&
+                      elapsed(faw_q[3], 11'(need_faw)));
     pre_ok = !pre || (open_q[row_bank] && close_ok[row_bank]);
     if (prea) begin
       pre_ok = ((open_q & ~close_ok) == '0);
     end
-    refpb_ok = !refpb || (!open_q[row_bank] && elapsed(close_q[row_bank], 11'(cfg_timing.rp)) &&
-                          elapsed(refpb_q[row_bank], 11'(cfg_timing.rfcpb)) &&
-                          elapsed(any_refpb_q, 11'(cfg_timing.rrefd)));
-    refab_ok = !refab || ((open_q == '0) && elapsed(any_pre_q, 11'(cfg_timing.rp)) &&
-                          elapsed(any_refpb_q, 11'(cfg_timing.rfcpb)));
-    col_ok = !col_cmd.valid || (open_q[col_bank] && elapsed(act_q[col_bank], 11'(cfg_timing.rcd)) &&
-                                elapsed(group_col_q[col_group], 11'(cfg_timing.ccd_l)) &&
-                                (!rd || elapsed(group_wr_q[col_group], wr_to_rd_l)) &&
-                                (!wr || elapsed(any_rd_q, 11'(cfg_timing.rtw))) &&
-                                !(prea || (pre && row_bank == col_bank)));
-    quiet_ok = !(row_cmd.valid || col_cmd.valid) || elapsed(refab_q, 11'(cfg_timing.rfcab));
+    refpb_ok = !refpb || (!open_q[row_bank] && elapsed(close_q[row_bank], 11'(need_rp[row_bank])) &&
+                          elapsed(refpb_q[row_bank], 11'(need_rfcpb[row_bank])) &&
+                          elapsed(any_refpb_q, 11'(need_rrefd)));
+    refab_ok = !refab || ((open_q == '0) && elapsed(any_pre_q, 11'(need_any_rp)) &&
+                          elapsed(any_refpb_q, 11'(need_any_rfcpb)));
+    col_ok = !col_cmd.valid ||
+        (open_q[col_bank] && elapsed(act_q[col_bank], 11'(need_rcd[col_bank])) &&
+         elapsed(group_col_q[col_group], 11'(need_ccd_l[col_group])) && (
+         !rd || elapsed(group_wr_q[col_group], 11'(WRITE_LATENCY + 2) + 11'(need_wtr_l[col_group])))
+         && (!wr || elapsed(any_rd_q, 11'(need_rtw))) && !(prea || (pre && row_bank == col_bank)));
+    quiet_ok = !(row_cmd.valid || col_cmd.valid) || elapsed(refab_q, 11'(need_rfcab));
     timing_ok = act_ok && pre_ok && refpb_ok && refab_ok && col_ok && quiet_ok && other_groups_ok;
   end
 
