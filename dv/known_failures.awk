@@ -8,12 +8,13 @@
 
 # TEST OF A RESULT LINE
 # The first word after PASS or FAIL, and the second too when the first is a build, as in the
-# scheduler bench (FAIL small sched_age_cap: ...), which gives small.sched_age_cap.
+# scheduler bench (FAIL small sched_age_cap: ...), which gives small.sched_age_cap. The scheduler's
+# clock-gate run names its build large-icg.
 function test_of(line, words, n, name) {
   n = split(line, words, /[ \t]+/)
   name = words[2]
   sub(/:$/, "", name)
-  if ((name == "small" || name == "large") && n >= 3) {
+  if ((name == "small" || name == "large" || name == "large-icg") && n >= 3) {
     sub(/:$/, "", words[3])
     name = name "." words[3]
     used = 2
