@@ -57,7 +57,7 @@ perf_half_p99 and refresh_spread_p99 run the same workloads with those figures c
 A test that fails today stays in the suite and is listed in ``dv/known_failures.txt`` with the
 checks it is expected to fail and its reason. The first word of a line is the test name as
 ``make test`` prints it, so ``large.refresh_spread_p99`` covers the large build alone and
-``sched_batching`` covers both. Each check follows in double quotes and is a piece of the failure
+``sched_batching`` covers every build, the scheduler bench's clock-gate run (``large-icg``) included. Each check follows in double quotes and is a piece of the failure
 message that the bench prints for it. A failure message is an indented line under the FAIL line
 (the top-level benches) or, where none follows, the rest of the FAIL line (the scheduler bench).
 ``dv/known_failures.awk`` counts a FAIL line as a known issue only when every one of its failure
@@ -474,6 +474,31 @@ Every REFab must come while some bank of the PC owes the postponement limit. The
 says that a REFab follows when a bank reaches the limit, and not whether it may still follow once a
 REFpb has refreshed that bank, so the bench takes the stricter reading. The rule is checked in
 every test of the bench.
+
+These tests write the timing registers while commands are in flight. The HBM command model and the
+scheduler property checker hold a spacing that starts from edge n + 2 of a write to the new value,
+and one that starts earlier to the smallest value held from its start to its end (Refused writes).
+A write lands when a spacing of its register was still running at its old value at edge n + 2 and a
+later command ended it. Each write is made with phy_ready low at edge n, and in half of them at
+edge n + 1 as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - what it adds
+   * - sched_rcd_lowered, sched_rcd_raised
+     - TIM_RCD lowered from 40 to 6 at every delay from 0 to 40 cycles after an ACT, and raised from
+       6 to 60 before a forced refresh reopens the bank, whose RD must then wait 60 cycles
+   * - sched_retime_rcd, _rp, _ras, _rc, _rrd_s, _rrd_l, _faw, _ccd_s, _ccd_l, _wtr_s, _wtr_l, _rtw,
+       _wr, _rtp, _rfcpb, _rfcab, _rrefd
+     - 64 writes of one register under traffic, raised and lowered in turn, each made just after a
+       command that starts a spacing of that register. At least 12 raises and 12 lowerings must land.
+       sched_retime_rfcpb and sched_retime_rrefd fail and are listed in ``dv/known_failures.txt``.
+   * - sched_retime_mix
+     - 300 writes of a register picked at random among the other 15, from random starting values,
+       under mixed traffic with a forced refresh at every tick. At least 60 writes must land.
 
 Rebalancer walk
 ---------------

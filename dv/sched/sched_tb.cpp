@@ -75,6 +75,15 @@ std::string order_text(const OrderCounts& c) {
 
 uint64_t line_key(int bank, int row, int col) { return (uint64_t(bank) << 24) | (uint64_t(row) << 4) | uint64_t(col); }
 
+const std::vector<int HbmTiming::*> kTimingFields = {
+    &HbmTiming::rcd,   &HbmTiming::rp,    &HbmTiming::ras,   &HbmTiming::rc,  &HbmTiming::rrd_s, &HbmTiming::rrd_l,
+    &HbmTiming::faw,   &HbmTiming::ccd_s, &HbmTiming::ccd_l, &HbmTiming::wtr_s, &HbmTiming::wtr_l, &HbmTiming::rtw,
+    &HbmTiming::wr,    &HbmTiming::rtp,   &HbmTiming::rfcpb, &HbmTiming::rfcab, &HbmTiming::rrefd};
+
+// A spacing that started before a write may keep the old value, so the bench's own bounds take the
+// larger value for this long after it.
+const int kWideBoundCycles = 2048;
+
 // Scheduler environment: router, lane, tick generator and HBM model around one DUT
 class Env {
  public:
@@ -192,7 +201,7 @@ class Env {
   // Margin after the oldest request passes the age cap, from the timing in force.
   int service_margin() const { return service_margin(sched.ref_enable); }
   int service_margin(bool refresh) const {
-    const HbmTiming& t = timing;
+    const HbmTiming& t = bound_timing();
     int close = std::max({t.ras, t.wl + 2 + t.wr, t.rtp});
     int turn = std::max(t.rtw, t.wl + 2 + t.wtr_l);
     int grants = 2 * withhold_max_run + 2;
@@ -212,9 +221,21 @@ class Env {
     do_reset(6);
   }
 
-  // Timing and configuration registers written with no reset. The HBM model checks the new values
-  // from this cycle on, so a test lowers a spacing here and raises one only with nothing in flight.
-  void reprogram() { apply_config(); }
+  // Timing and configuration registers written with no reset, as a register write that takes
+  // effect at the edge before this cycle's. Commands from the cycle after next take the new timing.
+  void reprogram() {
+    model_->retime(cycle + 1, applied_timing_);
+    HbmTiming wide = cycle < wide_until_ ? wide_timing_ : applied_timing_;
+    for (int HbmTiming::*field : kTimingFields)
+      wide.*field = std::max({wide.*field, applied_timing_.*field, timing.*field});
+    wide_timing_ = wide;
+    wide_until_ = cycle + kWideBoundCycles;
+    apply_config();
+  }
+
+  // Timing for the bench's own bounds, field by field the larger of the old and new value for a
+  // while after a write.
+  const HbmTiming& bound_timing() const { return cycle < wide_until_ ? wide_timing_ : timing; }
 
   // Asynchronous reset in the middle of a test: every queued request is lost, and the HBM keeps its
   // banks and timing as they were.
@@ -496,6 +517,7 @@ class Env {
     top_->ref_pullin_limit = c.pullin_limit;
     timing.postpone_limit = sched.postpone_limit;
     timing.pullin_limit = sched.pullin_limit;
+    applied_timing_ = timing;
   }
 
   void clock() {
@@ -899,11 +921,12 @@ class Env {
     bool refresh_near = false;
     for (int b = 0; b < 16; b++) refresh_near = refresh_near || model_->owed(b) >= sched.postpone_limit;
     const int64_t t = int64_t(n);
-    refresh_near = refresh_near || t - last_refab_seen_ <= timing.rfcab + timing.rp + 32;
+    const HbmTiming& bound = bound_timing();
+    refresh_near = refresh_near || t - last_refab_seen_ <= bound.rfcab + bound.rp + 32;
     bool all_refreshing = true;
     for (const auto& entry : by_seq_) {
       int64_t since = last_refpb_[entry.second->bank] < 0 ? INT64_MAX : t - last_refpb_[entry.second->bank];
-      all_refreshing = all_refreshing && since <= timing.rfcpb + 16;
+      all_refreshing = all_refreshing && since <= bound.rfcpb + 16;
     }
     refresh_near = refresh_near || (!by_seq_.empty() && all_refreshing);
     if (by_seq_.empty() || out_row.valid || out_col.valid || stalled || refresh_near) {
@@ -920,7 +943,7 @@ class Env {
 
  public:
   int idle_limit() const {
-    const HbmTiming& t = timing;
+    const HbmTiming& t = bound_timing();
     int close = std::max({t.ras, t.wl + 2 + t.wr, t.rtp});
     int turn = std::max(t.rtw, t.wl + 2 + t.wtr_l);
     return std::max(t.rc, t.faw) + close + t.rp + t.rcd + turn + 2 * withhold_max_run + 2 + 32;
@@ -977,6 +1000,9 @@ class Env {
   };
 
   bool trace_ = false;
+  HbmTiming applied_timing_ = HbmTiming::defaults();
+  HbmTiming wide_timing_ = HbmTiming::defaults();
+  uint64_t wide_until_ = 0;
   std::array<BankClose, 16> last_pre_;
   int pace_count_ = 0;
   uint64_t reset_cycle_ = 0;
@@ -1943,6 +1969,282 @@ void test_rcd_raised(Env& env, Result& res) {
              std::to_string(shortest) + " cycles";
 }
 
+// TIMING WRITES UNDER TRAFFIC
+enum RetimeStart { kStartAct, kStartPre, kStartRd, kStartWr, kStartRefpb, kStartRefab };
+
+struct RetimeKind {
+  const char* reg;
+  int HbmTiming::*field;
+  int low, high;  // range of the values written
+  int extra;      // cycles the spacing adds to the register value
+  std::vector<RetimeStart> starts;
+  bool follow;  // queue a miss to the bank of the start command
+  std::function<void(Env&, RandomTraffic&)> setup;
+  bool lone_write = false;  // traffic of one direction, and one request of the other at each write
+};
+
+const int kRetimeWrites = 64;
+const int kRetimeLanded = 12;  // per direction
+const int kRetimeMixWrites = 300;
+const int kRetimeMixLanded = 60;  // of all writes
+
+// Bank of a command on the bus this cycle that starts a spacing of the kind, 16 for PREA and
+// REFab, or -1.
+int retime_start(const Env& e, const std::vector<RetimeStart>& starts) {
+  const bool row = e.out_row.valid;
+  const bool col = e.out_col.valid;
+  for (RetimeStart start : starts) {
+    if (start == kStartAct && row && e.out_row.op == HBM_ROW_ACT) return e.out_row.bank;
+    if (start == kStartPre && row && e.out_row.op == HBM_ROW_PRE) return e.out_row.bank;
+    if (start == kStartPre && row && e.out_row.op == HBM_ROW_PREA) return 16;
+    if (start == kStartRd && col && !e.out_col.write) return e.out_col.bank;
+    if (start == kStartWr && col && e.out_col.write) return e.out_col.bank;
+    if (start == kStartRefpb && row && e.out_row.op == HBM_ROW_REFPB) return e.out_row.bank;
+    if (start == kStartRefab && row && e.out_row.op == HBM_ROW_REFAB) return 16;
+  }
+  return -1;
+}
+
+std::vector<RetimeKind> retime_kinds() {
+  const std::vector<int> one_per_group = {0, 4, 8, 12};
+  const std::vector<int> one_group = {0, 1, 2, 3};
+  const int write_extra = HbmTiming::defaults().wl + 2;
+  // Misses only, so the ACTs run back to back.
+  auto misses = [](const std::vector<int>& banks) {
+    return [banks](Env& e, RandomTraffic& mix) {
+      mix.banks = banks;
+      mix.rows_per_bank = 8;
+      e.enq_prob = 0.8;
+    };
+  };
+  // Open rows only, so the column commands run back to back.
+  auto open_rows = [](const std::vector<int>& banks, double writes) {
+    return [banks, writes](Env& e, RandomTraffic& mix) {
+      mix.banks = banks;
+      mix.rows_per_bank = 1;
+      mix.write_frac = writes;
+      e.enq_prob = 0.8;
+    };
+  };
+  return {
+      {"rcd", &HbmTiming::rcd, 8, 40, 0, {kStartAct}, false, [](Env&, RandomTraffic& mix) { mix.hit_frac = 0.2; }},
+      {"rp", &HbmTiming::rp, 8, 40, 0, {kStartPre}, false, nullptr},
+      // tRC - tRP stays below tRAS, so tRAS alone holds the PRE
+      {"ras", &HbmTiming::ras, 10, 50, 0, {kStartAct}, true, [](Env& e, RandomTraffic&) { e.timing.rc = 8; }},
+      {"rc", &HbmTiming::rc, 14, 60, 0, {kStartAct}, true,
+       [](Env& e, RandomTraffic&) {
+         e.timing.ras = 6;
+         e.timing.rp = 4;
+       }},
+      {"rrd_s", &HbmTiming::rrd_s, 6, 40, 0, {kStartAct}, false, misses(one_per_group)},
+      {"rrd_l", &HbmTiming::rrd_l, 6, 40, 0, {kStartAct}, false, misses(one_group)},
+      {"faw", &HbmTiming::faw, 12, 60, 0, {kStartAct}, false, misses(all_banks())},
+      // The long tCCD_L sends the next column command to another group.
+      {"ccd_s", &HbmTiming::ccd_s, 6, 40, 0, {kStartRd, kStartWr}, false,
+       [open_rows, one_per_group](Env& e, RandomTraffic& mix) {
+         open_rows(one_per_group, 1.0 / 3.0)(e, mix);
+         e.timing.ccd_l = 40;
+       }},
+      {"ccd_l", &HbmTiming::ccd_l, 6, 40, 0, {kStartRd, kStartWr}, false, open_rows(one_group, 1.0 / 3.0)},
+      // Reads only, and one write at each register write, which a short age cap sends soon.
+      {"wtr_s", &HbmTiming::wtr_s, 4, 50, write_extra, {kStartWr}, false,
+       [open_rows, one_per_group](Env& e, RandomTraffic& mix) {
+         open_rows(one_per_group, 0.0)(e, mix);
+         e.timing.wtr_l = 57;
+         e.sched.age_cap = 32;
+       },
+       true},
+      {"wtr_l", &HbmTiming::wtr_l, 4, 50, write_extra, {kStartWr}, false,
+       [open_rows, one_group](Env& e, RandomTraffic& mix) {
+         open_rows(one_group, 0.0)(e, mix);
+         e.sched.age_cap = 32;
+       },
+       true},
+      // Writes only, and one read at each register write, which a short age cap sends soon.
+      {"rtw", &HbmTiming::rtw, 8, 50, 0, {kStartRd}, false,
+       [open_rows](Env& e, RandomTraffic& mix) {
+         open_rows(all_banks(), 1.0)(e, mix);
+         e.sched.age_cap = 32;
+       },
+       true},
+      {"wr", &HbmTiming::wr, 4, 50, write_extra, {kStartWr}, true,
+       [](Env&, RandomTraffic& mix) {
+         mix.hit_frac = 0.3;
+         mix.write_frac = 0.5;
+       }},
+      // tRAS and tRC - tRP end before the RD can come, so tRTP holds the PRE
+      {"rtp", &HbmTiming::rtp, 6, 50, 0, {kStartRd}, true,
+       [](Env& e, RandomTraffic& mix) {
+         mix.rows_per_bank = 64;
+         e.timing.ras = 6;
+         e.timing.rc = 8;
+         e.timing.rp = 2;
+       }},
+      // tRREFD inside the range, so writes take tRFCpb both above and below it
+      {"rfcpb", &HbmTiming::rfcpb, 20, 200, 0, {kStartRefpb}, true,
+       [](Env& e, RandomTraffic&) {
+         e.trefi = 640;
+         e.timing.rrefd = 60;
+         e.enq_prob = 0.2;
+       }},
+      // With both limits at 1 every tick forces a refresh.
+      {"rfcab", &HbmTiming::rfcab, 20, 250, 0, {kStartRefab}, false,
+       [](Env& e, RandomTraffic&) {
+         e.trefi = 800;
+         e.sched.postpone_limit = 1;
+         e.sched.pullin_limit = 1;
+       }},
+      // A pace pulse every 20 cycles keeps the REFpbs close together. The short tRFCpb keeps the two
+      // refresh timers from spacing them first.
+      {"rrefd", &HbmTiming::rrefd, 8, 50, 0, {kStartRefpb}, true,
+       [](Env& e, RandomTraffic&) {
+         e.trefi = 320;
+         e.timing.rfcpb = 20;
+         e.enq_prob = 0.1;
+       }},
+  };
+}
+
+// Writes of the listed registers under traffic. Each write picks one of them, waits for a command
+// that starts a spacing of that register, takes the PHY down from that cycle to the write and
+// sometimes one cycle past it. The HBM model holds every spacing to the rule of Refused writes and
+// counts the writes that landed inside a running spacing of their register. Each register must
+// reach landed_min each way, and all of them together landed_total.
+void retime_test(Env& env, Result& res, const std::vector<RetimeKind>& kinds, int writes_wanted, int landed_min,
+                 int landed_total) {
+  const size_t count = kinds.size();
+  RandomTraffic mix;
+  mix.banks = all_banks();
+  env.enq_prob = 0.5;
+  if (count == 1 && kinds[0].setup) kinds[0].setup(env, mix);
+  for (const RetimeKind& kind : kinds) env.timing.*kind.field = env.pick(kind.low, kind.high);
+
+  enum class Phase { gap, armed, down };
+  Phase phase = Phase::gap;
+  uint64_t phase_end = UINT64_MAX;
+  int low_after = 0;
+  bool phy = true;
+  size_t chosen = 0;
+  int writes = 0;
+  std::vector<bool> raise(count);
+  std::vector<int> raised(count), lowered(count);
+  for (size_t i = 0; i < count; i++) raise[i] = env.uniform() < 0.5;
+
+  // PHY DOWN AROUND THE WRITE
+  env.phy_fn = [&](uint64_t n) {
+    const RetimeKind& kind = kinds[chosen];
+    if (phase == Phase::armed) {
+      const int bank = retime_start(env, kind.starts);
+      if (bank >= 0) {
+        // Most writes take effect while the spacing still runs, the rest up to a few cycles after
+        // it has ended.
+        const int spacing = kind.extra + env.timing.*kind.field;
+        phase = Phase::down;
+        const int delay = env.uniform() < 0.75 ? env.pick(0, std::max(0, spacing - 4)) : env.pick(0, spacing + 2);
+        phase_end = n + 1 + uint64_t(delay);
+        if (kind.follow && bank < 16) env.push(env.uniform() < 0.3, bank, 30000 + writes % 2000, writes % 16);
+      }
+    }
+    if (phase == Phase::down) {
+      phy = n == phase_end && env.uniform() < 0.5;
+    } else if (low_after > 0) {
+      low_after--;
+      phy = false;
+    } else {
+      phy = true;
+    }
+    return phy;
+  };
+
+  // The tick model restarts its count at every PHY drop, and the drops here come more often than
+  // a tick period, so ticks are counted over the cycles with phy_ready high instead.
+  int tick_count = 0;
+  env.direct_tick_fn = [&](uint64_t) {
+    if (!phy || env.recovering() || ++tick_count < env.trefi) return false;
+    tick_count = 0;
+    return true;
+  };
+
+  env.hook = [&](Env& e) {
+    if (phase == Phase::gap && e.cycle >= phase_end && writes < writes_wanted) {
+      phase = Phase::armed;
+      chosen = size_t(e.pick(0, int(count) - 1));
+      if (count == 1 && kinds[0].lone_write) {
+        Request r{};
+        mix(e, r);
+        e.push(mix.write_frac < 0.5, r.bank, r.row, r.col);
+      }
+    }
+    if (phase != Phase::down || e.cycle != phase_end) return;
+
+    // WRITE
+    const RetimeKind& kind = kinds[chosen];
+    int& value = e.timing.*kind.field;
+    const int old = value;
+    if (old == kind.high) raise[chosen] = false;
+    if (old == kind.low) raise[chosen] = true;
+    value = raise[chosen] ? e.pick(old + 1, kind.high) : e.pick(kind.low, old - 1);
+    e.reprogram();
+    (raise[chosen] ? raised : lowered)[chosen]++;
+    raise[chosen] = !raise[chosen];
+    writes++;
+    low_after = phy ? 0 : e.pick(0, 3);
+    phase = Phase::gap;
+    phase_end = e.cycle + uint64_t(e.pick(30, 150));
+  };
+
+  env.start();
+  if (!env.wait_recovered()) return;
+  env.traffic = mix;
+  phase_end = env.cycle + 100;
+  if (!env.run_until([&] { return writes >= writes_wanted; }, 1000000,
+                     std::to_string(writes_wanted) + " timing writes"))
+    return;
+  if (!env.drain()) return;
+
+  // LANDING COUNTS
+  std::string text;
+  std::string short_text;
+  int landed = 0;
+  for (size_t i = 0; i < count; i++) {
+    const int up = env.model().landed(kinds[i].field, true);
+    const int down = env.model().landed(kinds[i].field, false);
+    landed += up + down;
+    const std::string counts = std::to_string(up) + " of " + std::to_string(raised[i]) + " raised, " +
+                               std::to_string(down) + " of " + std::to_string(lowered[i]) + " lowered";
+    text += (text.empty() ? "" : "; ") + std::string("t") + kinds[i].reg + " " + counts;
+    if (up < landed_min || down < landed_min)
+      short_text += (short_text.empty() ? "" : "; ") + std::string("t") + kinds[i].reg + " " + counts;
+  }
+  if (env.model().retimes() != size_t(writes)) {
+    env.fail("the HBM model saw " + std::to_string(env.model().retimes()) + " timing writes, the test made " +
+             std::to_string(writes));
+  } else if (!short_text.empty()) {
+    env.fail("fewer than " + std::to_string(landed_min) + " writes each way landed inside a running spacing: " +
+             short_text);
+  } else if (landed < landed_total) {
+    env.fail(std::to_string(landed) + " of " + std::to_string(writes) +
+             " writes landed inside a running spacing, fewer than " + std::to_string(landed_total));
+  }
+  res.info = std::to_string(writes) + " writes, " + std::to_string(landed) + " landed inside a running spacing (" +
+             text + "); " +
+             std::to_string(env.enqueued) + " requests, " + std::to_string(env.cmd_refpb) + " REFpb, " +
+             std::to_string(env.cmd_refab) + " REFab";
+}
+
+void test_retime_mix(Env& env, Result& res) {
+  // Every register but TIM_RFCPB and TIM_RREFD, in turn at random, under mixed traffic with a
+  // forced refresh at every tick.
+  std::vector<RetimeKind> kinds;
+  for (const RetimeKind& kind : retime_kinds()) {
+    if (kind.field != &HbmTiming::rfcpb && kind.field != &HbmTiming::rrefd) kinds.push_back(kind);
+  }
+  env.trefi = 640;
+  env.sched.postpone_limit = 1;
+  env.sched.pullin_limit = 1;
+  retime_test(env, res, kinds, kRetimeMixWrites, 0, kRetimeMixLanded);
+}
+
 // A root and members of one row of a bank. The root issues, a later close of the bank comes from
 // the age cap or a forced refresh, and then the members must take one ACT of their row. From the
 // root's column command to the last member's, the bank must see exactly the expected row commands.
@@ -2521,7 +2823,7 @@ void test_idle_close_quiet(Env& env, Result& res) {
 }
 
 struct TestCase {
-  const char* name;
+  std::string name;
   TestFn fn;
 };
 
@@ -2913,6 +3215,12 @@ int main(int argc, char** argv) {
   tests.push_back({"sched_idle_close_race", [&](Env& env, Result& res) {
                      test_idle_close_race(env, res, "sched_idle_close_race" + seed_suffix, plusargs);
                    }});
+  for (const RetimeKind& kind : retime_kinds()) {
+    tests.push_back({std::string("sched_retime_") + kind.reg, [kind](Env& env, Result& res) {
+                       retime_test(env, res, {kind}, kRetimeWrites, kRetimeLanded, 0);
+                     }});
+  }
+  tests.push_back({"sched_retime_mix", test_retime_mix});
 
   int passed = 0;
   int failed = 0;
@@ -2924,10 +3232,10 @@ int main(int argc, char** argv) {
     test.fn(env, res);
     env.finish();
     if (env.failed) {
-      std::printf("FAIL %s %s: %s\n", build.c_str(), test.name, env.why.c_str());
+      std::printf("FAIL %s %s: %s\n", build.c_str(), test.name.c_str(), env.why.c_str());
       failed++;
     } else {
-      std::printf("PASS %s %s: %llu cycles, %s\n", build.c_str(), test.name, (unsigned long long)env.cycle,
+      std::printf("PASS %s %s: %llu cycles, %s\n", build.c_str(), test.name.c_str(), (unsigned long long)env.cycle,
                   res.info.c_str());
       passed++;
     }
