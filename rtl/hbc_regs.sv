@@ -69,6 +69,7 @@ module hbc_regs
   logic        setup_cfg_bad_q;
   logic        setup_table_bad_q;
   logic        setup_stage_bad_q;
+  logic        setup_disable;
   logic [31:0] control_read_value;
   logic [31:0] region_read_value;
   logic [31:0] isolation_read_value;
@@ -162,25 +163,27 @@ module hbc_regs
       .wr_region_enabled(wr_region_enabled),
       .setup_enable_q   (setup_enable_q),
       .setup_cfg_bad_q  (setup_cfg_bad_q),
+      .setup_disable    (setup_disable),
       .table_budget     (table_budget),
       .stage_budget     (stage_budget)
   );
 
   // EXTENTS AND OWNERS
   hbc_regs_isolation u_isolation (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .apb_pwdata  (apb_pwdata),
-      .decode      (decode),
-      .decode_q    (decode_q),
-      .apb_setup   (apb_setup),
-      .apb_pwrite  (apb_pwrite),
-      .write_accept(write_accept),
-      .read_value  (isolation_read_value),
-      .cfg_extent  (cfg_extent),
-      .cfg_owner   (cfg_owner),
-      .iso_hold    (iso_hold),
-      .iso_busy    (iso_busy)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .apb_pwdata   (apb_pwdata),
+      .decode       (decode),
+      .decode_q     (decode_q),
+      .apb_setup    (apb_setup),
+      .apb_pwrite   (apb_pwrite),
+      .write_accept (write_accept),
+      .setup_disable(setup_disable),
+      .read_value   (isolation_read_value),
+      .cfg_extent   (cfg_extent),
+      .cfg_owner    (cfg_owner),
+      .iso_hold     (iso_hold),
+      .iso_busy     (iso_busy)
   );
 
   // TABLES

@@ -42,7 +42,8 @@ module hbc_regs_apb
 
   // APB PHASES
   // The address is decoded and read data is captured in the setup phase, so
-  // the access phase only sees registered decode.
+  // the access phase only sees registered decode. A write is taken only in the
+  // access cycle with PREADY high, so a held write changes nothing while it waits.
   logic apb_access;
   logic write_fire;
   logic write_refused;
@@ -50,7 +51,7 @@ module hbc_regs_apb
   assign apb_setup    = apb_psel && !apb_penable;
   assign apb_access   = apb_psel && apb_penable;
   assign write_fire   = apb_access && apb_pwrite;
-  assign write_accept = write_fire && !write_refused;
+  assign write_accept = write_fire && apb_pready && !write_refused;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

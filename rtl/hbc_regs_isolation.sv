@@ -11,6 +11,7 @@ module hbc_regs_isolation
     input logic apb_setup,
     input logic apb_pwrite,
     input logic write_accept,
+    input logic setup_disable,
     output logic [31:0] read_value,
     output hbc_extent_t [NUM_PORTS-1:0][HOST_GRANULES-1:0] cfg_extent,
     output hbc_owner_t [DEV_GRANULES-1:0] cfg_owner,
@@ -42,19 +43,24 @@ module hbc_regs_isolation
   // HOLD
   // The hold starts at the setup phase so that the ingress exits are closed for the whole access
   // phase. The write then waits for every line that left before, and takes effect with PREADY.
+  // A REGION_CFG write that disables an enabled region is held the same way, so no line is still
+  // being mapped with the region's values when software rewrites them. The hold ends with the
+  // access phase even when the write is refused, as a disable of MIG_REGION can be.
   logic iso_write_setup;
+  logic iso_release;
   logic iso_write_done;
 
   assign iso_write_setup = apb_setup && apb_pwrite &&
-                           ((decode.sel == REG_EXTENT) || (decode.sel == REG_OWNER));
-  assign iso_write_done = write_accept && iso_hold_q && !iso_busy;
+                           ((decode.sel == REG_EXTENT) || (decode.sel == REG_OWNER) || setup_disable);
+  assign iso_release = iso_hold_q && !iso_busy;
+  assign iso_write_done = write_accept && iso_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iso_hold_q <= 1'b0;
     end else if (iso_write_setup) begin
       iso_hold_q <= 1'b1;
-    end else if (iso_write_done) begin
+    end else if (iso_release) begin
       iso_hold_q <= 1'b0;
     end
   end

@@ -18,6 +18,7 @@ module hbc_regs_regions
     output logic wr_region_enabled,  // region of the access phase
     output logic setup_enable_q,
     output logic setup_cfg_bad_q,
+    output logic setup_disable,  // REGION_CFG write that disables an enabled region
     output logic [NUM_STACKS-1:0][BUDGET_W-1:0] table_budget,  // per stack, region of the setup phase
     output logic [NUM_STACKS-1:0][BUDGET_W-1:0] stage_budget  // per stack, migration region
 );
@@ -82,6 +83,8 @@ module hbc_regs_regions
   end
 
   assign wr_region_enabled = region_q[decode_q.region].enable;
+  assign setup_disable = (decode.sel == REG_REGION_CFG) && !setup_enable &&
+                         region_q[decode.region].enable;
 
   // REGIONS
   logic write_region_cfg;

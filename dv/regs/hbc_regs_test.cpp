@@ -583,7 +583,10 @@ static uint32_t fence_probe(bool extent) {
   return extent ? g_top->probe_extent : g_top->probe_owner;
 }
 
-static void fenced_write(uint32_t addr, bool extent, uint32_t data, uint32_t old_value, int busy_cycles) {
+// Drives a write whose lines in flight clear after busy_cycles access cycles. probe reads the
+// configuration output that the write changes, and after is its value once the write is taken.
+static void held_write(uint32_t addr, uint32_t data, int busy_cycles, const std::function<uint32_t()> &probe,
+                       uint32_t before, uint32_t after, bool refused) {
   g_top->apb_psel = 1;
   g_top->apb_penable = 0;
   g_top->apb_pwrite = 1;
@@ -598,22 +601,27 @@ static void fenced_write(uint32_t addr, bool extent, uint32_t data, uint32_t old
     g_top->eval();
     check(g_top->iso_hold, "no hold in access cycle %d of 0x%04x", i, addr);
     check(!g_top->apb_pready, "PREADY high with lines in flight, cycle %d of 0x%04x", i, addr);
-    check(fence_probe(extent) == old_value, "0x%04x changed while lines were in flight", addr);
+    check(probe() == before, "0x%04x changed while lines were in flight", addr);
     tick();
     if (i + 1 == busy_cycles) g_top->iso_busy = 0;
   }
   g_top->eval();
   check(g_top->iso_hold, "no hold in the last access cycle of 0x%04x", addr);
   check(g_top->apb_pready, "PREADY low with no line in flight on 0x%04x", addr);
-  check(!g_top->apb_pslverr, "PSLVERR on 0x%04x", addr);
-  check(fence_probe(extent) == old_value, "0x%04x changed before its access phase ended", addr);
+  check(g_top->apb_pslverr == refused, "PSLVERR %d on 0x%04x, expected %d", g_top->apb_pslverr, addr, refused);
+  check(probe() == before, "0x%04x changed before its access phase ended", addr);
   tick();
   g_top->apb_psel = 0;
   g_top->apb_penable = 0;
   g_top->apb_pwrite = 0;
   g_top->eval();
   check(!g_top->iso_hold, "hold kept after 0x%04x completed", addr);
-  check(fence_probe(extent) == data, "0x%04x not written when its access phase ended", addr);
+  check(probe() == (refused ? before : after), "0x%04x is 0x%x when its access phase ended, expected 0x%x", addr,
+        probe(), refused ? before : after);
+}
+
+static void fenced_write(uint32_t addr, bool extent, uint32_t data, uint32_t old_value, int busy_cycles) {
+  held_write(addr, data, busy_cycles, [extent] { return fence_probe(extent); }, old_value, data, false);
 }
 
 static void test_fence() {
@@ -644,6 +652,59 @@ static void test_fence() {
   check(!g_top->iso_hold, "hold raised by an EXTENT read");
   g_top->iso_busy = 0;
   write_ok(HBC_INT_ENABLE, 0);
+}
+
+// REGION DISABLE FENCE
+// A REGION_CFG write that disables an enabled region is held like an extent or owner write, and the
+// region stays enabled until the edge that ends its access phase. Every other region write, and a
+// REGION_CFG write that enables or only resizes a disabled region, completes at once.
+static void test_region_fence() {
+  const unsigned r = 2, other = 6;
+  const uint32_t enabled = 1 | (10 << 8), disabled = 10 << 8;
+  auto region_probe = [](unsigned region) {
+    return [region] {
+      g_top->probe_region = region;
+      g_top->eval();
+      return uint32_t(g_top->probe_region_cfg);
+    };
+  };
+  // the table entry is put back before the budget it was checked against
+  const std::vector<uint32_t> saved_addr = {HBC_REGION_BASE(r), HBC_REGION_STACK_BASE(r, 0), HBC_TABLE(r, 7),
+                                            HBC_REGION_SHARE(r, 0), HBC_REGION_BASE(other), HBC_REGION_CFG(r),
+                                            HBC_REGION_CFG(other), HBC_MIG_REGION};
+  std::vector<uint32_t> saved;
+  for (uint32_t addr : saved_addr) saved.push_back(read_ok(addr));
+  check((saved[5] & 1) == 0 && (saved[6] & 1) == 0, "regions %u and %u enabled before the test", r, other);
+  write_ok(HBC_REGION_BASE(r), r << 10);
+  for (int busy = 0; busy < 4; busy++) {
+    write_ok(HBC_REGION_CFG(r), enabled);
+    held_write(HBC_REGION_CFG(r), 0x1F00, busy, region_probe(r), enabled, disabled, false);
+    check(read_ok(HBC_REGION_CFG(r)) == disabled, "REGION_CFG after a disable that waited %d cycles", busy);
+  }
+
+  // a disabled region is rewritten and enabled with lines in flight
+  g_top->iso_busy = 1;
+  write_ok(HBC_REGION_CFG(r), 12 << 8);
+  write_ok(HBC_REGION_BASE(r), r << 12);
+  write_ok(HBC_REGION_STACK_BASE(r, 0), 0x4000);
+  write_ok(HBC_REGION_SHARE(r, 0), 64);
+  write_ok(HBC_TABLE(r, 7), 0x005);
+  write_ok(HBC_REGION_CFG(r), 1 | (12 << 8));
+  check(!g_top->iso_hold, "hold raised by a write to a disabled region");
+  check(read_ok(HBC_REGION_CFG(r)) == (1 | (12 << 8)), "region enabled while lines were in flight");
+  g_top->iso_busy = 0;
+
+  // a disable of MIG_REGION during a migration waits, then is refused
+  write_ok(HBC_REGION_BASE(other), other << 10);
+  write_ok(HBC_REGION_CFG(other), enabled);
+  write_ok(HBC_MIG_REGION, other);
+  g_top->mig_busy = 1;
+  held_write(HBC_REGION_CFG(other), disabled, 2, region_probe(other), enabled, disabled, true);
+  g_top->mig_busy = 0;
+  held_write(HBC_REGION_CFG(other), disabled, 1, region_probe(other), enabled, disabled, false);
+  held_write(HBC_REGION_CFG(r), disabled, 0, region_probe(r), 1 | (12 << 8), 12 << 8, false);
+  for (size_t i = 0; i < saved_addr.size(); i++) write_ok(saved_addr[i], saved[i]);
+  g_top->probe_region = 0;
 }
 
 // TABLES, EXTENTS AND OWNERS
@@ -1623,6 +1684,7 @@ int main(int argc, char **argv) {
   run_test("unmapped", test_unmapped);
   run_test("tables", [&] { test_tables(rng); });
   run_test("extent_fence", test_fence);
+  run_test("region_fence", test_region_fence);
   run_test("regions", test_regions);
   run_test("region_stacks", test_region_stacks);
   run_test("table_rules", test_table_rules);

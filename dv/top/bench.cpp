@@ -267,11 +267,15 @@ void TopBench::sample_outputs() {
 
   // register port first, so an address handshake of this cycle sees a table write of this cycle
   // as the same-cycle case
-  // Only an EXTENT or OWNER write may be extended, while lines already past an ingress drain.
+  // Only an EXTENT or OWNER write, or a REGION_CFG write that disables an enabled region, may be
+  // extended, while lines already past an ingress drain. The register model still holds the state
+  // from before the write.
   if (top.apb_psel && top.apb_penable && !top.apb_pready) {
     const uint32_t addr = apb_pins_.paddr;
+    const bool region_cfg = addr >= 0x1000 && addr < 0x1000 + 0x20u * kNumRegions && (addr & 0x1F) == 4;
+    const bool disable = region_cfg && !(apb_pins_.pwdata & 1) && tlm.regs.cfg.region[(addr - 0x1000) / 0x20].enable;
     const bool fenced = apb_pins_.pwrite && ((addr >= 0x2000 && addr < 0x2000 + 0x100u * kNumPorts) ||
-                                             (addr >= 0x3000 && addr < 0x3000 + 4u * kDevGranules));
+                                             (addr >= 0x3000 && addr < 0x3000 + 4u * kDevGranules) || disable);
     if (!fenced) fail("PREADY low in the access phase of " + hex(addr));
     apb_wait_now++;
     if (apb_wait_now == watchdog_cycles) fail("PREADY low for " + std::to_string(watchdog_cycles) + " cycles");

@@ -92,6 +92,33 @@ module hbc_regs_chk
       cfg_owner
   ));
 
+  a_fence_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) iso_hold && iso_busy |-> !apb_pready);
+
+  a_region_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n) iso_hold && iso_busy |=> $stable(
+      cfg_region
+  ));
+
+  // REGION DISABLE FENCE
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_disable
+    logic cfg_write;
+
+    assign cfg_write = apb_access && apb_pwrite && (apb_paddr == 16'(32'h1004 + 32 * r));
+
+    a_disable_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_write && !apb_pwdata[0] && cfg_region[r].enable |-> iso_hold);
+
+    a_enable_not_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_write && (apb_pwdata[0] || !cfg_region[r].enable) |-> !iso_hold);
+
+    a_disable_drained :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_region[r].enable && !(iso_hold && !iso_busy) |=> cfg_region[r].enable);
+  end
+
   // REFUSED WRITES
   // Hardware sources (swap, rebalancer) are excluded because they may change
   // the tables in the same cycle.

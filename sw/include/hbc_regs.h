@@ -258,7 +258,11 @@
 
 /* REGIONS
  * Region registers of an enabled region are refused, except a REGION_CFG
- * write with enable clear, which clears enable and keeps the size. */
+ * write with enable clear, which clears enable and keeps the size. That
+ * write completes, like an EXTENT or OWNER write, only once every line that
+ * left a host port's ingress before it has reached its PC queue, so PREADY
+ * can be low for some cycles. The region can be rewritten as soon as it
+ * completes. */
 #define HBC_REGION_BASE(r)              (0x1000u + 0x20u * (r))
 #define HBC_REGION_BASE_MASK            ((1u << HBC_DEV_LINE_W) - 1u)
 #define HBC_REGION_BASE_RESET           0x00000000u
