@@ -131,6 +131,11 @@ test adds to these checks.
    * - lines outside every region, region disable under traffic
      - region_miss, region_disable_live
      - DECERR per line, CNT_REGION_ERR
+   * - region disable fence, then the region pointed at another region's slots
+     - region_disable_rewrite
+     - no column command in the other region's slots while its port is idle, that port's pages read
+       back against the model, no wait with nothing in flight, at most 7 wait cycles behind lines to
+       idle PCs, and a wait behind a full PC queue
    * - XOR PC and bank hash, interleave table, stack base
      - one_pc_single, one_pc_stream, all_ports_all_pcs
      - PC, bank, row and column of every column command from the address mapping rules

@@ -1268,7 +1268,10 @@ void test_fence_loaded(TopBench& tb, std::vector<std::string>& notes) {
     } else {
       tb.apb_write(extent_addr(k % kNumPorts, 40 + k), 0x80000000u | uint32_t(kDevGranules - 1));
     }
-    if (!tb.apb_sync(5000)) break;
+    if (!tb.apb_sync(5000)) {
+      tb.on_cycle = nullptr;
+      break;
+    }
     loaded_longest = std::max(loaded_longest, tb.apb_wait_max);
     writes++;
     tb.run(uint64_t(tb.rng.range(40, 300)));
@@ -1281,6 +1284,213 @@ void test_fence_loaded(TopBench& tb, std::vector<std::string>& notes) {
   notes.push_back("fence wait behind lines to idle PCs up to " + text(idle_longest) + " cycles; " + text(uint64_t(writes)) +
                   " extent and owner writes under load with port 0's R and B held (" + text(port0_outstanding) +
                   " bursts outstanding there) waited up to " + text(loaded_longest) + " cycles");
+}
+
+// REGION DISABLE AHEAD OF A REWRITE
+// Region 0 (port 0) is disabled with port 0's lines in flight toward it and is at once pointed at
+// region 2, where port 1 keeps its data. While port 1 is idle no column command may reach region
+// 2's stack lines, and port 1 must read its data back as written.
+uint32_t region_reg(int region, int word) { return 0x1000 + 0x20 * uint32_t(region) + 4 * uint32_t(word); }
+uint32_t table_reg(int region, int entry) { return 0x4000 + 0x100 * uint32_t(region) + 4 * uint32_t(entry); }
+
+// Stack line address of a column command, the inverse of the location hash.
+uint64_t stack_line_of(int pc, int bank, int row, int col) {
+  const uint64_t pc_bits = uint64_t(pc ^ spec_fold_row_pc(row));
+  const uint64_t bank_bits = uint64_t(bank ^ spec_fold_row_bank(row));
+  return uint64_t(col) | (pc_bits << 4) | (bank_bits << (4 + kPcW)) | (uint64_t(row) << (8 + kPcW));
+}
+
+bool in_region_slots(const LayoutRegion& region, int stack, uint64_t stack_line) {
+  const uint64_t base = region.stack_base[stack];
+  return stack_line >= base && stack_line < base + (uint64_t(1) << region.size_log2);
+}
+
+void point_region_at(TopBench& tb, const LayoutRegion& from, const LayoutRegion& to) {
+  tb.apb_write(region_reg(from.index, 1), uint32_t(from.size_log2) << 8);
+  for (int s = 0; s < kNumStacks; s++) tb.apb_write(region_reg(from.index, 2 + 2 * s), uint32_t(to.stack_base[s]));
+  for (int i = 0; i < kTableEntries; i++) {
+    tb.apb_write(table_reg(from.index, i), uint32_t(to.table[i].slot) | (uint32_t(to.table[i].stack) << 8));
+  }
+  tb.apb_write(region_reg(from.index, 1), uint32_t(to.size_log2) << 8);
+  tb.apb_write(region_reg(from.index, 0), uint32_t(to.base));
+}
+
+void restore_region(TopBench& tb, const LayoutRegion& region) {
+  tb.apb_write(region_reg(region.index, 0), uint32_t(region.base));
+  for (int s = 0; s < kNumStacks; s++) tb.apb_write(region_reg(region.index, 2 + 2 * s), uint32_t(region.stack_base[s]));
+  for (int i = 0; i < kTableEntries; i++) {
+    tb.apb_write(table_reg(region.index, i), uint32_t(region.table[i].slot) | (uint32_t(region.table[i].stack) << 8));
+  }
+  tb.apb_write(region_reg(region.index, 1), 1u | (uint32_t(region.size_log2) << 8));
+  tb.apb_sync();
+}
+
+// Runs until no column command has been issued for 300 cycles, so no write is left in a queue.
+bool settle_columns(TopBench& tb) {
+  uint64_t last = 0, quiet = 0;
+  return tb.run_until(
+      [&] {
+        uint64_t total = 0;
+        for (uint64_t c : tb.col_count) total += c;
+        quiet = total == last ? quiet + 1 : 0;
+        last = total;
+        return quiet >= 300;
+      },
+      20000, "column commands to stop");
+}
+
+void test_region_disable_rewrite(TopBench& tb, std::vector<std::string>& notes) {
+  tb.power_up();
+  Layout layout = tb.basic_layout(true);
+  tb.program(layout);
+  const LayoutRegion own = layout.regions[0];
+  const LayoutRegion victim = layout.regions[2];
+  AxiHostAgent& host = *tb.hosts[0];
+  AxiHostAgent& other = *tb.hosts[1];
+  uint32_t salt = 5000;
+  uint64_t commands = 0, stray = 0, stray_reads = 0;
+  const uint64_t checked_before = tb.tlm.checked_bytes;
+  uint64_t victim_bytes = 0;
+
+  // Port 1 fills the given pages of its granule 0 (region 2) and its writes reach the DRAM.
+  auto fill_victim = [&](const std::set<uint64_t>& pages) {
+    for (uint64_t page : pages) {
+      AxiBurst b = incr_lines(tb.host_addr(1, 0, page * 64), 64, uint32_t(page % 8));
+      other.queue_write(b, lane_beats(b, salt++));
+    }
+    tb.drain();
+    settle_columns(tb);
+    for (auto& seen : tb.col_seen) seen.clear();
+    tb.record_commands = true;
+  };
+  // Every column command since the fill is port 0's, so none may be in region 2's slots.
+  auto check_window = [&](const std::set<uint64_t>& pages) {
+    tb.record_commands = false;
+    for (int g = 0; g < kNumPcs; g++) {
+      for (const auto& seen : tb.col_seen[size_t(g)]) {
+        commands++;
+        const uint64_t line = stack_line_of(g % kPcsPerStack, seen.bank, seen.row, seen.col);
+        if (!in_region_slots(victim, g / kPcsPerStack, line)) continue;
+        if (stray++ < 4) {
+          tb.fail(std::string(seen.write ? "WR" : "RD") + " to stack line " + text(line) + " on PC " + text(uint64_t(g)) +
+                  ", in region 2's slots, while port 1 was idle");
+        }
+        if (!seen.write) stray_reads++;
+      }
+      tb.col_seen[size_t(g)].clear();
+    }
+    const uint64_t before = tb.tlm.checked_bytes;
+    for (uint64_t page : pages) other.queue_read(incr_lines(tb.host_addr(1, 0, page * 64), 64, uint32_t(page % 8)));
+    tb.drain();
+    victim_bytes += tb.tlm.checked_bytes - before;
+    if (tb.tlm.checked_bytes - before < 64 * 64 * pages.size()) {
+      tb.fail("port 1 read back only " + text(tb.tlm.checked_bytes - before) + " checked bytes of " + text(uint64_t(pages.size())) +
+              " pages");
+    }
+  };
+
+  // The inverse hash must put port 1's own lines in region 2's slots, or the window check is blind.
+  for (uint64_t line = 0; line < 64; line++) {
+    const SpecLocation loc = spec_locate(tb.tlm.regs.cfg, tb.tlm.regs.cfg.device_line(1, tb.host_addr(1, 0, line)));
+    if (!loc.valid || loc.region != victim.index ||
+        !in_region_slots(victim, loc.stack, stack_line_of(loc.pc, loc.bank, loc.row, loc.col))) {
+      tb.fail("line " + text(line) + " of port 1 is not placed in region 2's slots by the inverse hash");
+      return;
+    }
+  }
+
+  // no line in flight
+  tb.apb_wait_max = 0;
+  tb.apb_write(region_reg(own.index, 1), uint32_t(own.size_log2) << 8);
+  tb.apb_sync();
+  const uint64_t idle_wait = tb.apb_wait_max;
+  if (idle_wait != 0) tb.fail("a disable with no line in flight waited " + text(idle_wait) + " cycles, limit 0");
+  restore_region(tb, own);
+
+  // one read and one write line to two idle PCs, then the disable and the rewrite
+  uint64_t idle_longest = 0, idle_waited = 0;
+  for (int delay = 0; delay < 14 && !tb.stalled; delay++) {
+    const uint64_t page = 0x40 + uint64_t(delay);
+    fill_victim({page});
+    uint64_t lines[2] = {page * 64, page * 64};
+    int first_pc = -1;
+    for (uint64_t k = 0; k < 64; k++) {
+      const uint64_t addr = tb.host_addr(0, 0, page * 64 + k);
+      const int pc = spec_locate(tb.tlm.regs.cfg, tb.tlm.regs.cfg.device_line(0, addr)).global_pc();
+      if (first_pc < 0) {
+        first_pc = pc;
+        lines[0] = page * 64 + k;
+      } else if (pc != first_pc) {
+        lines[1] = page * 64 + k;
+        break;
+      }
+    }
+    AxiBurst write = incr_lines(tb.host_addr(0, 0, lines[0]), 1, 1);
+    host.queue_write(write, lane_beats(write, salt++));
+    host.queue_read(incr_lines(tb.host_addr(0, 0, lines[1]), 1, 2));
+    tb.run(uint64_t(delay));
+    tb.apb_wait_max = 0;
+    point_region_at(tb, own, victim);
+    tb.apb_sync();
+    idle_longest = std::max(idle_longest, tb.apb_wait_max);
+    if (tb.apb_wait_max) idle_waited++;
+    tb.drain();
+    settle_columns(tb);
+    check_window({page});
+    restore_region(tb, own);
+  }
+  if (idle_waited == 0) tb.fail("no disable waited for a line in flight");
+  if (idle_longest > 7) tb.fail("a disable behind two lines to idle PCs waited " + text(idle_longest) + " cycles, limit 7");
+
+  // port 0 keeps one PC's queue full with lines of region 0 when the disable comes
+  uint64_t loaded_longest = 0, loaded_waited = 0;
+  const int rounds = 3;
+  for (int round = 0; round < rounds && !tb.stalled; round++) {
+    const int pc = (7 + 13 * round) % kNumPcs;
+    const std::vector<uint64_t> targets = lines_on_pc(tb, 0, 0, pc, 40, 0x200000 + 0x10000 * uint64_t(round));
+    if (targets.size() < 40) {
+      tb.fail("only " + text(uint64_t(targets.size())) + " lines of port 0 on PC " + text(uint64_t(pc)));
+      return;
+    }
+    std::set<uint64_t> pages;
+    for (uint64_t addr : targets) pages.insert(((addr >> 6) & ((uint64_t(1) << kGranLineW) - 1)) / 64);
+    fill_victim(pages);
+    size_t next = 0;
+    tb.on_cycle = [&] {
+      while (host.outstanding() + host.queued_reads() + host.queued_writes() < 32) {
+        AxiBurst b = incr_lines(targets[next % targets.size()], 1, uint32_t(next % 4));
+        if (next % 3 == 2) {
+          host.queue_read(b);
+        } else {
+          host.queue_write(b, lane_beats(b, salt++));
+        }
+        next++;
+      }
+    };
+    tb.run(uint64_t(tb.rng.range(300, 600)));
+    tb.apb_wait_max = 0;
+    point_region_at(tb, own, victim);
+    if (!tb.apb_sync(5000)) {
+      tb.on_cycle = nullptr;
+      break;
+    }
+    loaded_longest = std::max(loaded_longest, tb.apb_wait_max);
+    if (tb.apb_wait_max) loaded_waited++;
+    tb.on_cycle = nullptr;
+    tb.drain();
+    settle_columns(tb);
+    check_window(pages);
+    restore_region(tb, own);
+  }
+  tb.drain();
+  tb.check_counters();
+  if (loaded_waited == 0) tb.fail("no disable waited behind a full queue");
+  if (tb.tlm.checked_bytes == checked_before) tb.fail("no read was checked");
+  notes.push_back("disable with nothing in flight waited " + text(idle_wait) + " cycles; behind two lines to idle PCs up to " +
+                  text(idle_longest) + " cycles (" + text(idle_waited) + " of 14 waited); behind a full queue up to " +
+                  text(loaded_longest) + " cycles (" + text(loaded_waited) + " of " + text(uint64_t(rounds)) + " waited); " +
+                  text(commands) + " column commands of port 0 with " + text(stray) + " in region 2's slots (" +
+                  text(stray_reads) + " reads); " + text(victim_bytes) + " bytes of port 1 read back and checked");
 }
 
 // REFRESH PACING
@@ -1470,6 +1680,7 @@ const ExtraTestRegistration registrations[] = {
     ExtraTest{"reset_values", test_reset_values, 3, false},
     ExtraTest{"row_hit_refresh_due", test_row_hit_refresh_due, 3, false},
     ExtraTest{"fence_loaded", test_fence_loaded, 3, false},
+    ExtraTest{"region_disable_rewrite", test_region_disable_rewrite, 3, false},
     ExtraTest{"refresh_pace", test_refresh_pace, 3, false},
 };
 
