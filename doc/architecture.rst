@@ -382,7 +382,8 @@ can be laid out as a unit of its own.
    * - hbc_regs_regions
      - region and region stack registers, with the check of a REGION_CFG write
    * - hbc_regs_isolation
-     - extent and owner tables and the isolation hold
+     - extent and owner tables and the isolation hold, which a REGION_CFG write that disables an
+       enabled region also raises
    * - hbc_regs_tables
      - current and staging tables, the swap, the rebalancer's staging writes and the stack and
        slot check of a TABLE or STAGING write

@@ -8,7 +8,9 @@ restructured scheduler and refresh slice (open rows, the per-bank precharge rule
 round-robin refresh) and of its cell budget, made while that RTL was built, with the RTL at hand to
 confirm each case, and the RTL was fixed after them. Rows 33 to 36 come from a review of the
 small-build throughput change (the router window and idle row close) by a reviewer who had the
-requirements, the plan and the specification, before that RTL was written. The last column names the
+requirements, the plan and the specification, before that RTL was written. Row 37 was found in the
+specification itself, when its Address mapping section was checked against the requirement that no
+host reaches another host's extent, with the RTL at hand. The last column names the
 test or run that covers the finding. Test names are those printed by ``make test`` unless a make target is named.
 
 .. list-table::
@@ -217,3 +219,8 @@ against the RTL of that time. The last column names what covers it now.
      - low
      - Counted in the scheduler's area, and the build parameter IDLE_CLOSE leaves it out. Both shipped builds keep it, because the register field is part of the interface.
      - ``make synth-pc``: 10,583 cells with idle close, 10,363 with IDLE_CLOSE 0, against 10,074 before
+   * - 37
+     - Port 0's lines to region 0 wait in the map behind a full PC queue when software disables region 0 and at once writes its REGION_STACK_BASE and TABLE entries to point at region 2, which holds port 1's data. The disable completed in its first access cycle, so a line still in stage 3 took the new stack base in stage 4 and was written into region 2's slots. The specification left this to an extra EXTENT or OWNER write by software.
+     - high
+     - A REGION_CFG write that disables an enabled region raises the isolation hold from its setup phase, like an EXTENT or OWNER write, and every write is taken only in the access cycle with PREADY high. The region therefore stays enabled until every line in flight is in its PC queue, and no line in flight reads a disabled region's configuration. Mapped alone in the small build, hbc_regs_isolation grew from 6,061 to 6,106 cells and hbc_regs_regions from 4,399 to 4,404.
+     - region_disable_rewrite (both builds). Run on the RTL before the fix, it failed in the small build on seeds 315, 1 and 2 with 6 or 7 WRs in region 2's slots and port 1's data overwritten. Also the register bench's region_fence and assertions a_disable_held, a_enable_not_held, a_disable_drained, a_fence_waits and a_region_fenced

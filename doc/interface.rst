@@ -199,11 +199,12 @@ Register port
 
 The register port is a 32-bit APB slave (``apb_psel``, ``apb_penable``, ``apb_pwrite``,
 ``apb_paddr[15:0]``, ``apb_pwdata``, ``apb_prdata``, ``apb_pready``, ``apb_pslverr``). PREADY is high
-in every access phase except that of an EXTENT or OWNER write, which can be extended as described in
-Extent and owner writes. A write takes effect at the edge that ends its access phase. PRDATA is
-captured at the edge that ends the setup phase, from the register's value in the setup cycle, and is
-held through the access phase. A status that changes at edge n is therefore returned by a read whose
-setup phase ends at edge n + 1 or later, and a read right after a write returns the written value.
+in every access phase except those of an EXTENT or OWNER write and of a REGION_CFG write that disables
+an enabled region, which can be extended as described in Extent and owner writes. A write takes
+effect at the edge that ends its access phase. PRDATA is captured at the edge that ends the setup
+phase, from the register's value in the setup cycle, and is held through the access phase. A status
+that changes at edge n is therefore returned by a read whose setup phase ends at edge n + 1 or later,
+and a read right after a write returns the written value.
 An access to an unmapped address, a write to a read-only register and a refused write complete with
 PSLVERR, and a refused write changes nothing. Unmapped reads return 0.
 Byte strobes are not supported; every write is a full word.
@@ -211,8 +212,8 @@ Byte strobes are not supported; every write is a full word.
 PREADY is high while the block is in reset. With r the first edge at which ``rst_n`` is sampled high
 after a reset, the register block changes first at edge r + 2. An access whose setup phase ends at
 or before edge r + 1, or which is in its access phase when ``rst_n`` falls, completes with PSLVERR
-and PRDATA 0 and changes nothing. This includes an EXTENT or OWNER write that is holding PREADY low,
-which completes at the first edge after ``rst_n`` falls without its new value.
+and PRDATA 0 and changes nothing. This includes a fenced write that is holding PREADY low, which
+completes at the first edge after ``rst_n`` falls without its new value.
 
 Register map
 ~~~~~~~~~~~~
@@ -352,7 +353,7 @@ device granules that the build lacks are unmapped.
    * - 0x1004 + 0x20r
      - REGION_CFG[r]
      - RW
-     - [0] enable (0), [12:8] size as log2 of lines (10)
+     - [0] enable (0), [12:8] size as log2 of lines (10). A write that disables an enabled region is fenced (see Extent and owner writes)
    * - 0x1008 + 0x20r + 8s
      - REGION_STACK_BASE[r][s]
      - RW
@@ -396,9 +397,11 @@ Refused writes
   with enable clear to an enabled region disables it and leaves its size as it was, whatever the
   write's size field holds, and one with enable set is refused. REGION_CFG of MIG_REGION is refused
   while a migration runs. In automatic mode a migration runs from the cycle of the rebalancer's
-  start, so a REGION_CFG write to MIG_REGION whose access phase is in that cycle is refused. A write
+  start, so a REGION_CFG write to MIG_REGION whose access phase ends in that cycle is refused. A write
   that enables a region is refused if the size is below 10 or above the device line address width,
   or if REGION_BASE is not aligned to the size.
+* A write whose access phase is extended is checked in its last access cycle, the one with PREADY
+  high.
 * TABLE writes are refused while the region is enabled, while it is MIG_REGION and a migration runs
   (its table is replaced at the swap), if the stack does not exist, or if the slot is not below the
   region's slot budget on that stack.
@@ -419,6 +422,14 @@ to its PC queue or completes in the address map as a line outside every region.
   ingress in the setup phase are in flight in the first access cycle, so they are waited for.
 * The new value takes effect at the edge that ends the access phase, when PREADY is high. Every line
   that leaves an ingress after that edge is checked against it.
+
+A REGION_CFG write with enable clear to a region that is enabled in the write's setup cycle is a
+fence of the same kind, with the same hold and the same PREADY rule. The region stays enabled until
+the edge that ends the access phase. Every line that left an ingress before the access phase is
+therefore mapped with the region enabled and its configuration unchanged, and every line that leaves
+after it finds the region disabled. The write is fenced even when it is then refused because the
+region is MIG_REGION and a migration runs. A REGION_CFG write that enables a region or sets the size
+of a disabled one, and every other region or TABLE write, completes in its first access cycle.
 
 The fence waits only for lines already past an ingress exit. It never waits for a host: AW, W or AR
 that has not arrived, and R or B backpressure, do not hold PREADY. A line in flight needs only room
@@ -441,14 +452,21 @@ line in flight is admitted to its PC queue only when all of the following hold:
 
 So the fence waits out the column commands of every PC that a line in flight targets. A PC whose
 queue is full issues none for the whole of a forced refresh, which includes tRFCab, and none while
-its stack's ``hbm_phy_ready`` is low, so an EXTENT or OWNER write can then hold PREADY until the
-PHY is ready again.
+its stack's ``hbm_phy_ready`` is low, so a fenced write can then hold PREADY until the PHY is ready
+again.
 
 When the write completes, every line checked against the old value is in its PC queue, where
 same-line order is kept, or has completed as a line outside every region. A port that becomes the owner can therefore use the granule as soon as the
 write completes, and none of its accesses can be overtaken by a line of the previous owner. The
 previous owner's later lines fail the owner check and are revoked, so one OWNER write is enough to
 move a granule between ports.
+
+When a disable completes, every line that the map took under the region has been placed and is in
+its PC queue. A line reads the configuration only of the region it matched, and no line matches a
+disabled region, so no line in flight reads the disabled region's REGION_BASE, size,
+REGION_STACK_BASE or TABLE entries. The migration engine is not waited for. Its copies belong to
+MIG_REGION, whose REGION_CFG is refused while a migration runs, and the engine has no copy in flight
+once MIG_STATUS busy reads 0.
 
 Error log and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -518,14 +536,9 @@ stack either. The block checks neither for TABLE writes. The lines of such slots
 locations, so the results are undefined. A migration's start check refuses a staging table whose
 entries share a slot (see Migration).
 
-A line that the address map took before its region was disabled completes normally. The map reads
-the region's REGION_BASE and size, then its table entry, then its REGION_STACK_BASE and size again,
-each in its own cycle, so if any of them is written while the line is in flight the line can be
-placed by a mix of old and new values and land anywhere on its stack, in another region's slots too.
-The block does not check this. To avoid it, software makes an EXTENT or OWNER write (rewriting an
-entry with its own value is enough) after the disable and before it rewrites the region. That write
-completes only once no line is in flight (see Extent and owner writes), and every line that the map
-takes after the disable finds the region disabled.
+A REGION_CFG write that disables a region is fenced (see Extent and owner writes), so software can
+write the disabled region's REGION_BASE, size, REGION_STACK_BASE, REGION_SHARE and TABLE entries as
+soon as the disable completes, with no other write in between.
 
 Migration
 ---------
@@ -542,7 +555,7 @@ stack, every migration moves buckets between slots of that stack in this way.
 MIG_STATUS busy reads 1 from the cycle after an accepted MIG_CTRL write, and STAGING, MIG_REGION and
 MIG_CTRL writes are refused from then on. In automatic mode the migration runs, and MIG_STATUS busy
 reads 1, from the cycle of the rebalancer's start, which is the cycle after its 64th staging write.
-A REGION_CFG write to MIG_REGION whose access phase is in that cycle is refused, like every later
+A REGION_CFG write to MIG_REGION whose access phase ends in that cycle is refused, like every later
 one until the migration ends. The start check reads the 64 entries one per cycle, so a refused start
 keeps busy set for about 70 cycles. The result code in MIG_STATUS[2:1] is valid once busy has
 cleared, so software polls busy. INT_STATUS bit 2 of a refused start, like bit 1 of a completed
@@ -607,9 +620,9 @@ s + 4 at the earliest, and after a start that was made, once the migration has e
 
 A visit is dropped without a start if automatic mode is clear, a migration runs or its region is
 disabled in any cycle from edge n + 1 to the cycle of the start. A CTRL write that clears automatic
-mode, or a REGION_CFG write that disables the region, with its access phase in the cycle of the 64th
-staging write therefore drops the start. A CTRL write that clears automatic mode in the cycle of the
-start leaves the migration running. The staging entries already written stay as written. A
+mode, or a REGION_CFG write that disables the region, whose access phase ends in the cycle of the
+64th staging write therefore drops the start. A CTRL write that clears automatic mode in the cycle
+of the start leaves the migration running. The staging entries already written stay as written. A
 register write changes the condition from the cycle after its access phase. A visit dropped in a
 cycle c before the cycle of its 64th write ends at edge c. It makes the staging write due in cycle c,
 if one is, and none after it, it makes no report if c is n + 66 or earlier, and the count takes
@@ -952,10 +965,10 @@ Table and register writes during traffic
   decoded with the new value, and a burst accepted earlier may be decoded with either value. After an
   extent or owner write, the lines of such a burst are checked one by one at the ingress exit against
   the tables of that cycle, and the write itself waits for every line already past an exit (see
-  Extent and owner writes). Lines already past the region match complete normally when their region
-  is disabled, and are placed as Address mapping states. Tables and region geometry of an enabled
-  region cannot be written, and locked registers cannot be written while a PHY is ready, so neither
-  can change under traffic.
+  Extent and owner writes). A REGION_CFG write that disables a region waits in the same way, so a
+  line that left an ingress before it is placed with the region enabled. Tables and region geometry
+  of an enabled region cannot be written, and locked registers cannot be written while a PHY is
+  ready, so neither can change under traffic.
 
 Reset in mid-operation
   See Clock and reset. The testbench checks that every response after reset matches the model with

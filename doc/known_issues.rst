@@ -47,10 +47,10 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run.
    * - The migration map pipeline has no swap tail.
      - A request that read its entries in the cycle before the swap leaves with the old current entry. This is safe only because the engine never has a copy request in the map at a swap, so the re-read of the migration pipeline is not tested.
-   * - A line in flight when its region is disabled can be misplaced, in another region's slots too, if the region's base, size, stack bases or table are written before it completes.
-     - Each map stage reads the region's configuration in its own cycle, and the block does not check this. The interface specification (Address mapping) gives the result as undefined and the EXTENT or OWNER write that software makes first to avoid it.
-   * - An EXTENT or OWNER write has no bound on its PREADY wait once PC queues are loaded, and waits as long as a PHY is down if a line in flight targets a full queue.
-     - The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 8 cycles in the large build and 7 in the small one (CI run at commit e126dc7). APB allows the wait, but a bus watchdog could fire on it.
+   * - A REGION_CFG write that disables a region waits for the lines in flight of every port and every region, not only for those of the region it disables, and holds every ingress exit meanwhile.
+     - The disable uses the fence of the extent and owner writes, which counts lines in flight per port and not per region, so that the change stays small. A disable under load therefore pauses the other hosts' lines for as long as the wait, like an EXTENT or OWNER write. A disable of MIG_REGION during a migration waits too before it is refused.
+   * - An EXTENT or OWNER write, and a REGION_CFG write that disables a region, have no bound on their PREADY wait once PC queues are loaded, and wait as long as a PHY is down if a line in flight targets a full queue.
+     - The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 8 cycles in the large build and 7 in the small one (CI run at commit e126dc7). region_disable_rewrite measured up to 37 cycles in the large build and 38 in the small one for a disable behind one PC's full queue. APB allows the wait, but a bus watchdog could fire on it.
    * - A burst that is both malformed and aimed at another host's extent is logged as a protocol error only.
      - The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe.
    * - The ingress read tracker's oldest-first R pick is approximate.

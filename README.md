@@ -23,7 +23,8 @@ clock, 400 MHz, ASAP7.
 - Per-host extent tables of 256 MB granules and a global owner table. Every line is checked again
   as it leaves the ingress, so no host reaches another host's extent, even while software moves a
   granule. EXTENT and OWNER writes complete only once every line checked against the old value is
-  in its PC queue. Illegal bursts and revoked lines get DECERR.
+  in its PC queue, and so does a REGION_CFG write that disables a region, so the region can be
+  rewritten at once. Illegal bursts and revoked lines get DECERR.
 - A stack router per stack with credit-based admission and a two-entry window per requester
   channel, so a request to another PC passes a head whose PC queue or write pool is full, while
   each channel's requests to one PC keep their order.
