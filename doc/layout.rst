@@ -390,9 +390,10 @@ Each unit is laid out at the size of the build named in the table.
      - 0
      - 0
 
-The register isolation and tables sub-blocks were laid out on the RTL of commit ef6693f, whose
-RTL of both is the current one, at 30% utilization with the pin settings above and
-``CLOCK_PIN_KEEPOUT=1``. They took 37 and 71 minutes with 4 threads and peaked at 6.9 and 14.3 GB.
+The register isolation and tables sub-blocks were laid out on the RTL of commit ef6693f at 30%
+utilization with the pin settings above and ``CLOCK_PIN_KEEPOUT=1``. The APB, regions and isolation
+sub-blocks changed after their layouts, when the REGION_CFG write that disables a region was fenced,
+so ``make pnr-report`` lists those three as stale until they are laid out again. They took 37 and 71 minutes with 4 threads and peaked at 6.9 and 14.3 GB.
 The refresh tick generator was laid out again on the RTL of commit fdb9672, in the build folder
 that ``make pnr-report`` reads. Its first layout, of 334 cells, was made on an earlier RTL of the
 unit. The register decode, APB and control sub-blocks were laid out on the RTL of commit de4d7d0 in 2, 3
@@ -495,22 +496,22 @@ reset.
      - 4,794
      - 4,772
    * - ``hbc_regs_isolation``
-     - 17,624
-     - 6,061
-     - 2,563
-     - 957
+     - 17,582
+     - 6,106
+     - 2,564
+     - 958
    * - ``hbc_regs_regions``
-     - 7,149
-     - 4,399
-     - 1,135
-     - 745
+     - 7,189
+     - 4,404
+     - 1,136
+     - 746
    * - ``hbc_regs_control`` (with the error log and counters)
      - 6,025
      - 4,005
      - 757
      - 560
    * - ``hbc_regs_apb``
-     - 364
+     - 367
      - 354
      - 243
      - 236
