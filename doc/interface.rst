@@ -453,7 +453,8 @@ line in flight is admitted to its PC queue only when all of the following hold:
 So the fence waits out the column commands of every PC that a line in flight targets. A PC whose
 queue is full issues none for the whole of a forced refresh, which includes tRFCab, and none while
 its stack's ``hbm_phy_ready`` is low, so a fenced write can then hold PREADY until the PHY is ready
-again.
+again. Software must not make a fenced write while it holds a PHY down with host lines queued to
+its stack, and a bus timeout must allow for a forced refresh when queues are loaded.
 
 When the write completes, every line checked against the old value is in its PC queue, where
 same-line order is kept, or has completed as a line outside every region. A port that becomes the owner can therefore use the granule as soon as the
