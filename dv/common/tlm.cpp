@@ -290,6 +290,72 @@ bool RegModel::read(uint32_t addr, uint32_t& value, uint32_t& mask) const {
   return false;
 }
 
+// LINE IMAGES
+void TlmLineImage::apply(const TlmRecord& record) {
+  for (int i = 0; i < 64; i++) {
+    if (!((record.mask >> i) & 1)) continue;
+    const uint8_t data = record.data[i];
+    if (!record.uncertain) {
+      value[0][i] = data;
+      count[i] = 1;
+    } else if (count[i] && !holds(i, data)) {
+      // A byte that runs out of room is opened rather than checked against too few values.
+      if (count[i] == kCandidates) {
+        count[i] = 0;
+      } else {
+        value[count[i]++][i] = data;
+      }
+    }
+  }
+  written |= record.mask;
+}
+
+bool TlmLineImage::holds(int byte, uint8_t data) const {
+  for (int k = 0; k < count[byte]; k++) {
+    if (value[k][byte] == data) return true;
+  }
+  return false;
+}
+
+uint64_t TlmLineImage::compared() const {
+  uint64_t mask = 0;
+  for (int i = 0; i < 64; i++) {
+    if (count[i]) mask |= uint64_t(1) << i;
+  }
+  return mask;
+}
+
+void TlmBeatCounts::add(TlmBeatKind kind) {
+  if (kind == BEAT_COMPARED) compared++;
+  if (kind == BEAT_NEVER_WRITTEN) never_written++;
+  if (kind == BEAT_UNCHECKED) unchecked++;
+  if (kind == BEAT_ERROR) error++;
+}
+
+TlmBeatCounts TlmBeatCounts::since(const TlmBeatCounts& earlier) const {
+  TlmBeatCounts delta;
+  delta.compared = compared - earlier.compared;
+  delta.never_written = never_written - earlier.never_written;
+  delta.unchecked = unchecked - earlier.unchecked;
+  delta.error = error - earlier.error;
+  return delta;
+}
+
+std::string TlmBeatCounts::text() const {
+  return "read beats " + std::to_string(compared) + " compared, " + std::to_string(never_written) +
+         " never written, " + std::to_string(unchecked) + " unchecked, " + std::to_string(error) + " with an error";
+}
+
+TlmBeatCounts& tlm_process_beats() {
+  static TlmBeatCounts counts;
+  return counts;
+}
+
+void Tlm::count_beat(TlmBeatKind kind) {
+  beats.add(kind);
+  tlm_process_beats().add(kind);
+}
+
 // MEMORY
 void Tlm::reset() {
   lines_.clear();
@@ -312,20 +378,28 @@ void Tlm::fold(LineState& state, uint64_t now) {
   while (!state.pending.empty()) {
     TlmRecord& rec = *state.pending.front();
     if (rec.b_cycle == kNone || rec.b_cycle >= now || rec.b_cycle >= oldest_read) break;
-    if (rec.poisoned) {
-      state.poison |= rec.mask;
-    } else {
-      for (int i = 0; i < 64; i++) {
-        if ((rec.mask >> i) & 1) state.data[i] = rec.data[i];
-      }
-      state.known |= rec.mask;
-    }
+    state.image.apply(rec);
     state.pending.pop_front();
   }
 }
 
-void Tlm::poison(uint64_t line, uint64_t mask) {
-  if (mask) lines_[line].poison |= mask;
+// Records stay in AW order, so one made for a burst after its handshake goes ahead of the records
+// of later bursts.
+TlmRecord* Tlm::add_record(uint64_t line, const TlmBurst& burst, const TlmWriteBeat& beat, bool uncertain) {
+  LineState& state = lines_[line];
+  fold(state, now_);
+  std::unique_ptr<TlmRecord> rec(new TlmRecord());
+  rec->aw_cycle = burst.handshake_cycle;
+  std::memcpy(rec->data, beat.data, 64);
+  rec->mask = beat.strb;
+  rec->uncertain = uncertain;
+  TlmRecord* placed = rec.get();
+  auto later = std::find_if(state.pending.begin(), state.pending.end(),
+                            [&burst](const std::unique_ptr<TlmRecord>& other) {
+                              return other->aw_cycle > burst.handshake_cycle;
+                            });
+  state.pending.insert(later, std::move(rec));
+  return placed;
 }
 
 // The outcome set and per-beat lines of one config.
@@ -364,6 +438,8 @@ void Tlm::on_address(TlmBurst& burst, uint64_t cycle) {
   burst.region.clear();
   burst.alt_line.clear();
   burst.records.assign(size_t(burst.ax.beats()), nullptr);
+  burst.alt_records.clear();
+  burst.revoke_cycle = kNone;
   burst.beats_seen = 0;
   burst.done = false;
 
@@ -406,26 +482,16 @@ void Tlm::on_address(TlmBurst& burst, uint64_t cycle) {
   }
 
   // WRITE RECORDS
-  // A write whose effect cannot be predicted poisons the bytes it may write.
+  // A write that may or may not land adds its bytes as candidates beside the values they held.
   const bool uncertain = burst.outcomes != OUT_NORMAL || burst.lines_ambiguous;
   if (!normal_maybe) return;
   for (int i = 0; i < burst.ax.beats(); i++) {
     const TlmWriteBeat& beat = burst.wbeats[size_t(i)];
     if (!beat.strb) continue;
-    uint64_t line = burst.line[size_t(i)];
-    uint8_t region = burst.region[size_t(i)];
-    if (burst.lines_ambiguous) poison(burst.alt_line[size_t(i)], beat.strb);
+    const uint8_t region = burst.region[size_t(i)];
+    if (burst.lines_ambiguous) burst.alt_records.push_back(add_record(burst.alt_line[size_t(i)], burst, beat, true));
     if (region == 2) continue;
-    LineState& state = lines_[line];
-    fold(state, cycle);
-    state.pending.emplace_back(new TlmRecord());
-    TlmRecord* rec = state.pending.back().get();
-    rec->aw_cycle = cycle;
-    std::memcpy(rec->data, beat.data, 64);
-    rec->mask = beat.strb;
-    rec->poisoned = uncertain || region != 1;
-    if (rec->poisoned) state.poison |= beat.strb;
-    burst.records[size_t(i)] = rec;
+    burst.records[size_t(i)] = add_record(burst.line[size_t(i)], burst, beat, uncertain || region != 1);
   }
 }
 
@@ -452,10 +518,12 @@ void Tlm::on_region_change(const TlmConfig& before, uint64_t cycle) {
       }
       if (!burst->is_write) continue;
       const TlmWriteBeat& beat = burst->wbeats[size_t(i)];
-      if (burst->records[size_t(i)]) {
-        burst->records[size_t(i)]->poisoned = true;
+      TlmRecord*& rec = burst->records[size_t(i)];
+      if (rec) {
+        rec->uncertain = true;
+      } else if (beat.strb) {
+        rec = add_record(line, *burst, beat, true);
       }
-      poison(line, beat.strb);
     }
   }
 }
@@ -464,17 +532,25 @@ void Tlm::on_isolation_change(const TlmConfig& before, uint64_t cycle) {
   now_ = cycle;
   for (TlmBurst* burst : outstanding_) {
     if (!(burst->outcomes & OUT_NORMAL)) continue;
-    const bool revoked = before.legal(burst->port, burst->ax.addr) && !regs.cfg.legal(burst->port, burst->ax.addr);
-    if (!revoked || (burst->outcomes & OUT_DECERR)) continue;
+    const bool was_legal = before.legal(burst->port, burst->ax.addr);
+    const bool is_legal = regs.cfg.legal(burst->port, burst->ax.addr);
+
+    // Lines that wait through a grant leave the ingress after it and may see any later write.
+    if (!was_legal && is_legal) burst->revoke_cycle = kNone;
+    if (!was_legal || is_legal || (burst->outcomes & OUT_DECERR)) continue;
     burst->outcomes |= OUT_DECERR;
     iso_err.max += 1;
     err_events[1].max += 1;
     TlmCount& lines = burst->is_write ? wr_lines[burst->port] : rd_lines[burst->port];
     lines.min = lines.min > uint64_t(burst->ax.beats()) ? lines.min - uint64_t(burst->ax.beats()) : 0;
-    if (!burst->is_write) continue;
-    for (int i = 0; i < burst->ax.beats(); i++) {
-      if (burst->records[size_t(i)]) burst->records[size_t(i)]->poisoned = true;
-      poison(burst->line[size_t(i)], burst->wbeats[size_t(i)].strb);
+
+    // A read line answered OKAY left the ingress before the write, so it sees no later write.
+    if (!burst->is_write) {
+      burst->revoke_cycle = cycle;
+      continue;
+    }
+    for (TlmRecord* rec : burst->records) {
+      if (rec) rec->uncertain = true;
     }
   }
 }
@@ -518,71 +594,107 @@ void Tlm::drop(TlmBurst& burst) {
   }
 }
 
-bool Tlm::check_data(const TlmBurst& burst, int beat, const uint8_t* data, uint64_t cycle, std::string& error) {
-  uint64_t line = burst.line[size_t(beat)];
+// Tries every state the read may see, oldest first. With narrow set, a byte that no write in
+// flight can reach keeps only the value read, because the writes behind its candidates have all
+// been admitted or rejected by the time of their B.
+bool Tlm::match_line(uint64_t line, const TlmBurst& burst, int beat, const uint8_t* data, uint64_t cycle,
+                     bool narrow, TlmLineImage& seen, std::string& error) {
   auto it = lines_.find(line);
-  if (it == lines_.end()) return true;
+  if (it == lines_.end()) {
+    seen = TlmLineImage();
+    return true;
+  }
   LineState& state = it->second;
   fold(state, cycle);
 
+  // WINDOW
   const uint64_t ar = burst.handshake_cycle;
-  size_t low = 0;
+  size_t low = 0, high = 0;
   for (size_t k = 0; k < state.pending.size(); k++) {
-    if (state.pending[k]->b_cycle != kNone && state.pending[k]->b_cycle < ar) low = k + 1;
+    const TlmRecord& rec = *state.pending[k];
+    if (rec.b_cycle != kNone && rec.b_cycle < ar) low = k + 1;
+    if (rec.aw_cycle <= cycle && rec.aw_cycle < burst.revoke_cycle) high = k + 1;
   }
-  size_t high = 0;
-  for (size_t k = 0; k < state.pending.size(); k++) {
-    if (state.pending[k]->aw_cycle <= cycle) high = k + 1;
-  }
+  high = std::max(high, low);
 
-  uint8_t image[64];
-  std::memcpy(image, state.data, 64);
-  uint64_t known = state.known;
-  auto apply = [&](const TlmRecord& rec) {
-    if (rec.poisoned) return;
-    for (int i = 0; i < 64; i++) {
-      if ((rec.mask >> i) & 1) image[i] = rec.data[i];
-    }
-    known |= rec.mask;
-  };
-  for (size_t k = 0; k < low; k++) apply(*state.pending[k]);
-
+  // STATES
+  TlmLineImage image = state.image;
+  for (size_t k = 0; k < low; k++) image.apply(*state.pending[k]);
   uint64_t mismatch_first = 0;
   for (size_t k = low; k <= high; k++) {
-    if (k > low) apply(*state.pending[k - 1]);
-    uint64_t check = known & ~state.poison;
+    if (k > low) image.apply(*state.pending[k - 1]);
     uint64_t mismatch = 0;
     for (int i = 0; i < 64; i++) {
-      if (((check >> i) & 1) && image[i] != data[i]) mismatch |= uint64_t(1) << i;
+      if (image.count[i] && !image.holds(i, data[i])) mismatch |= uint64_t(1) << i;
     }
     if (k == low) mismatch_first = mismatch;
-    if (!mismatch) {
-      checked_bytes += uint64_t(__builtin_popcountll(check));
-      if (k != high) window_reads++;
-      return true;
+    if (mismatch) continue;
+    if (k != high) window_reads++;
+    seen = image;
+
+    // NARROWING
+    if (narrow) {
+      uint64_t reached = 0;
+      for (size_t j = 0; j < high; j++) reached |= state.pending[j]->mask;
+      for (int i = 0; i < 64; i++) {
+        if (((reached >> i) & 1) || state.image.count[i] < 2) continue;
+        state.image.value[0][i] = data[i];
+        state.image.count[i] = 1;
+      }
     }
+    return true;
   }
 
   // report against the oldest allowed state
-  std::memcpy(image, state.data, 64);
-  known = state.known;
-  for (size_t k = 0; k < low; k++) apply(*state.pending[k]);
-  char head[256];
+  image = state.image;
+  for (size_t k = 0; k < low; k++) image.apply(*state.pending[k]);
+  uint8_t expected[64];
+  uint64_t several = 0;
+  for (int i = 0; i < 64; i++) {
+    expected[i] = image.count[i] ? image.value[0][i] : 0;
+    if (image.count[i] > 1) several |= uint64_t(1) << i;
+  }
+  char head[320];
   std::snprintf(head, sizeof head,
                 "port %d read id %u addr 0x%llx beat %d device line 0x%llx: data matches none of the %zu allowed "
-                "states (AR cycle %llu, beat cycle %llu, %zu writes pending), byte mask of mismatch %016llx",
+                "states (AR cycle %llu, beat cycle %llu, %zu writes pending), byte mask of mismatch %016llx, of bytes "
+                "with several candidates %016llx, of open bytes %016llx",
                 burst.port, burst.ax.id, (unsigned long long)burst.ax.addr, beat, (unsigned long long)line,
                 high - low + 1, (unsigned long long)ar, (unsigned long long)cycle, state.pending.size(),
-                (unsigned long long)mismatch_first);
-  error = std::string(head) + "\n    seen     " + tlm_hex_line(data) + "\n    expected " + tlm_hex_line(image);
+                (unsigned long long)mismatch_first, (unsigned long long)several, (unsigned long long)~image.compared());
+  error = std::string(head) + "\n    seen     " + tlm_hex_line(data) + "\n    expected " + tlm_hex_line(expected);
   return false;
+}
+
+// A burst decoded with two extent values reads one of two lines. Its reads narrow neither.
+bool Tlm::check_data(const TlmBurst& burst, int beat, const uint8_t* data, uint64_t cycle, std::string& error) {
+  TlmLineImage seen;
+  const bool ambiguous = burst.lines_ambiguous;
+  bool found = match_line(burst.line[size_t(beat)], burst, beat, data, cycle, !ambiguous, seen, error);
+  if (!found && ambiguous) {
+    std::string other;
+    found = match_line(burst.alt_line[size_t(beat)], burst, beat, data, cycle, false, seen, other);
+  }
+  if (!found) {
+    count_beat(BEAT_COMPARED);
+    return false;
+  }
+  const uint64_t compared = seen.compared();
+  checked_bytes += uint64_t(__builtin_popcountll(compared));
+  if (compared) {
+    count_beat(BEAT_COMPARED);
+  } else if (!seen.written) {
+    count_beat(BEAT_NEVER_WRITTEN);
+  } else {
+    count_beat(BEAT_UNCHECKED);
+  }
+  return true;
 }
 
 bool Tlm::on_read_beat(TlmBurst& burst, int resp, const uint8_t* data, uint64_t cycle, std::string& error) {
   now_ = cycle;
   const int beat = burst.beats_seen;
   if (beat == 0) burst.first_beat_cycle = cycle;
-  checked_beats++;
   bool ok = check_beat(burst, beat, resp, data, cycle, error);
 
   // the burst leaves the outstanding set only after its last beat was checked, so the fold
@@ -608,7 +720,9 @@ bool Tlm::check_beat(TlmBurst& burst, int beat, int resp, const uint8_t* data, u
   if (resp == AXI_SLVERR) ok = burst.outcomes & OUT_SLVERR;
   if (resp == AXI_DECERR) ok = may_decerr;
   if (resp == AXI_OKAY) ok = may_okay;
+  if (resp != AXI_OKAY) count_beat(BEAT_ERROR);
   if (!ok) {
+    if (resp == AXI_OKAY) count_beat(BEAT_COMPARED);
     char text[120];
     std::snprintf(text, sizeof text, "RRESP %d not allowed (outcomes %d, region state %d)", resp, burst.outcomes,
                   region);
@@ -624,7 +738,6 @@ bool Tlm::check_beat(TlmBurst& burst, int beat, int resp, const uint8_t* data, u
     }
     return true;
   }
-  if (burst.lines_ambiguous) return true;
   return check_data(burst, beat, data, cycle, error);
 }
 
@@ -636,6 +749,7 @@ bool Tlm::on_write_resp(TlmBurst& burst, int resp, uint64_t cycle, std::string& 
   for (TlmRecord* rec : burst.records) {
     if (rec) rec->b_cycle = cycle;
   }
+  for (TlmRecord* rec : burst.alt_records) rec->b_cycle = cycle;
   bool any_out = false, all_in = true;
   if (burst.outcomes & OUT_NORMAL) {
     for (uint8_t r : burst.region) {
@@ -655,22 +769,6 @@ bool Tlm::on_write_resp(TlmBurst& burst, int resp, uint64_t cycle, std::string& 
     return false;
   }
   return true;
-}
-
-bool Tlm::settled_line(uint64_t device_line, uint8_t out[64]) const {
-  auto it = lines_.find(device_line);
-  if (it == lines_.end()) return false;
-  const LineState& state = it->second;
-  std::memcpy(out, state.data, 64);
-  uint64_t known = state.known;
-  for (const auto& rec : state.pending) {
-    if (rec->poisoned) continue;
-    for (int i = 0; i < 64; i++) {
-      if ((rec->mask >> i) & 1) out[i] = rec->data[i];
-    }
-    known |= rec->mask;
-  }
-  return (known & ~state.poison) == ~uint64_t(0);
 }
 
 // ERROR LOG

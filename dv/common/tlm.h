@@ -110,8 +110,35 @@ struct TlmRecord {
   uint64_t b_cycle = ~uint64_t(0);
   uint8_t data[64];
   uint64_t mask = 0;
-  bool poisoned = false;
+  bool uncertain = false;  // may or may not land
 };
+
+// Candidate values of every byte of one line. A byte with no candidate is open: either no write has
+// reached it since reset, or its value is not known, and a read of it is not compared.
+struct TlmLineImage {
+  static const int kCandidates = 4;
+  uint8_t value[kCandidates][64];
+  uint8_t count[64] = {0};
+  uint64_t written = 0;  // bytes that some write may have reached
+
+  void apply(const TlmRecord& record);
+  bool holds(int byte, uint8_t data) const;
+  uint64_t compared() const;
+};
+
+// Read beats by how their data was checked.
+enum TlmBeatKind { BEAT_COMPARED, BEAT_NEVER_WRITTEN, BEAT_UNCHECKED, BEAT_ERROR };
+
+struct TlmBeatCounts {
+  uint64_t compared = 0;       // some byte compared against its candidate values
+  uint64_t never_written = 0;  // no write had reached the line since reset
+  uint64_t unchecked = 0;      // written, but no byte with a known value
+  uint64_t error = 0;          // SLVERR or DECERR, zero data checked
+  void add(TlmBeatKind kind);
+  TlmBeatCounts since(const TlmBeatCounts& earlier) const;
+  std::string text() const;
+};
+TlmBeatCounts& tlm_process_beats();  // every model of the process, for the result lines
 
 // Burst-level outcomes a response may show.
 enum TlmOutcome { OUT_NORMAL = 1, OUT_DECERR = 2, OUT_SLVERR = 4 };
@@ -132,7 +159,9 @@ struct TlmBurst {
   std::vector<uint64_t> line;     // device line per beat
   std::vector<uint8_t> region;    // per beat: bit 0 may be inside, bit 1 may be outside
   std::vector<TlmRecord*> records;  // one per beat, null if none
+  std::vector<TlmRecord*> alt_records;  // on the other config's lines when ambiguous
   std::vector<uint64_t> alt_line;   // other config's lines when ambiguous
+  uint64_t revoke_cycle = ~uint64_t(0);  // a read's OKAY lines left the ingress before this cycle
 
   // statistics
   uint64_t first_beat_cycle = 0;
@@ -221,9 +250,6 @@ class Tlm {
   // A burst dropped by reset.
   void drop(TlmBurst& burst);
 
-  // Expected value of a line for directed checks, false if some byte is not known.
-  bool settled_line(uint64_t device_line, uint8_t out[64]) const;
-
   // COUNTERS, as ranges
   TlmCount rd_lines[kNumPorts];
   TlmCount wr_lines[kNumPorts];
@@ -238,23 +264,24 @@ class Tlm {
   }
   void clear_counters();
 
-  uint64_t checked_beats = 0;
+  TlmBeatCounts beats;
   uint64_t checked_bytes = 0;
   uint64_t window_reads = 0;  // beats that matched a state other than the newest
 
  private:
   struct LineState {
-    uint8_t data[64] = {0};
-    uint64_t known = 0;
-    uint64_t poison = 0;
+    TlmLineImage image;  // every write whose B came before the oldest read in flight
     std::deque<std::unique_ptr<TlmRecord>> pending;
   };
 
   void fold(LineState& state, uint64_t now);
-  void poison(uint64_t line, uint64_t mask);
+  TlmRecord* add_record(uint64_t line, const TlmBurst& burst, const TlmWriteBeat& beat, bool uncertain);
   void predict(TlmBurst& burst, const TlmConfig& cfg, bool first);
   bool check_beat(TlmBurst& burst, int beat, int resp, const uint8_t* data, uint64_t cycle, std::string& error);
   bool check_data(const TlmBurst& burst, int beat, const uint8_t* data, uint64_t cycle, std::string& error);
+  bool match_line(uint64_t line, const TlmBurst& burst, int beat, const uint8_t* data, uint64_t cycle, bool narrow,
+                  TlmLineImage& seen, std::string& error);
+  void count_beat(TlmBeatKind kind);
 
   std::unordered_map<uint64_t, LineState> lines_;
   std::set<TlmBurst*> outstanding_;

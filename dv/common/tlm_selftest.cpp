@@ -207,7 +207,7 @@ void test_isolation_and_regions() {
   TlmBurst r3 = f.read(0x1000, 1);
   f.tlm.on_address(r3, 9);
   ok &= !f.beat(r3, 0x5A, 10, AXI_DECERR);  // error beats carry zero data
-  // region disabled while a write is in flight: either B, and the bytes are no longer checked
+  // region disabled while a write is in flight: either B
   TlmBurst w = f.write(0x4000, 0x77);
   f.tlm.on_address(w, 20);
   TlmConfig before = f.tlm.regs.cfg;
@@ -221,6 +221,197 @@ void test_isolation_and_regions() {
   f.tlm.on_address(r5, 33);
   ok &= !f.beat(r5, 0x00, 34, AXI_OKAY);
   report("isolation_and_regions", ok);
+}
+
+// CANDIDATE VALUES
+// A region toggled under a write in flight leaves old and new value as candidates. A read narrows
+// them, and a later write of the port makes the line known again.
+void test_candidates() {
+  Fixture f;
+  std::string error;
+  bool ok = true;
+  TlmBurst base = f.write(0x5000, 0x10);
+  f.tlm.on_address(base, 1);
+  ok &= f.tlm.on_write_resp(base, AXI_OKAY, 2, error);
+  TlmBurst w = f.write(0x5000, 0x20);
+  f.tlm.on_address(w, 10);
+  TlmConfig before = f.tlm.regs.cfg;
+  f.tlm.regs.cfg.region[0].enable = false;
+  f.tlm.on_region_change(before, 11);
+  before = f.tlm.regs.cfg;
+  f.tlm.regs.cfg.region[0].enable = true;
+  f.tlm.on_region_change(before, 12);
+  ok &= f.tlm.on_write_resp(w, AXI_OKAY, 20, error);
+  TlmBurst third = f.read(0x5000);
+  f.tlm.on_address(third, 21);
+  ok &= !f.beat(third, 0x30, 22);
+  TlmBurst old_value = f.read(0x5000);
+  f.tlm.on_address(old_value, 23);
+  ok &= f.beat(old_value, 0x10, 24);
+  TlmBurst narrowed = f.read(0x5000);
+  f.tlm.on_address(narrowed, 25);
+  ok &= !f.beat(narrowed, 0x20, 26);
+
+  // the same on a second line, and a later write of the port replaces both candidates
+  TlmBurst w2 = f.write(0x5040, 0x21);
+  f.tlm.on_address(w2, 30);
+  before = f.tlm.regs.cfg;
+  f.tlm.regs.cfg.region[0].enable = false;
+  f.tlm.on_region_change(before, 31);
+  ok &= f.tlm.on_write_resp(w2, AXI_DECERR, 32, error);
+  before = f.tlm.regs.cfg;
+  f.tlm.regs.cfg.region[0].enable = true;
+  f.tlm.on_region_change(before, 33);
+  TlmBurst later = f.write(0x5040, 0x41);
+  f.tlm.on_address(later, 40);
+  ok &= f.tlm.on_write_resp(later, AXI_OKAY, 41, error);
+  TlmBurst stale = f.read(0x5040);
+  f.tlm.on_address(stale, 42);
+  ok &= !f.beat(stale, 0x21, 43);
+  TlmBurst fresh = f.read(0x5040);
+  f.tlm.on_address(fresh, 44);
+  ok &= f.beat(fresh, 0x41, 45);
+  ok &= f.tlm.beats.compared == 5 && f.tlm.beats.unchecked == 0;
+  report("candidates", ok);
+}
+
+// A byte keeps up to four candidates. One more opens it, and a read of it is then counted as
+// unchecked until a write of the port makes it known.
+void test_candidate_bound() {
+  Fixture f;
+  std::string error;
+  bool ok = true;
+  uint64_t at = 1;
+  auto toggled = [&](uint8_t fill) {
+    TlmBurst w = f.write(0x5080, fill);
+    f.tlm.on_address(w, at);
+    TlmConfig before = f.tlm.regs.cfg;
+    f.tlm.regs.cfg.region[0].enable = false;
+    f.tlm.on_region_change(before, at + 1);
+    before = f.tlm.regs.cfg;
+    f.tlm.regs.cfg.region[0].enable = true;
+    f.tlm.on_region_change(before, at + 2);
+    ok &= f.tlm.on_write_resp(w, AXI_OKAY, at + 3, error);
+    at += 10;
+  };
+  auto read = [&](uint8_t fill) {
+    TlmBurst r = f.read(0x5080);
+    f.tlm.on_address(r, at);
+    const bool matched = f.beat(r, fill, at + 1);
+    at += 10;
+    return matched;
+  };
+  TlmBurst base = f.write(0x5080, 0x10);
+  f.tlm.on_address(base, at);
+  ok &= f.tlm.on_write_resp(base, AXI_OKAY, at + 1, error);
+  at += 10;
+
+  // four candidates are all kept
+  toggled(0x20);
+  toggled(0x21);
+  toggled(0x22);
+  ok &= !read(0x55);
+  ok &= read(0x21);
+  ok &= !read(0x10);
+  ok &= f.tlm.beats.compared == 3 && f.tlm.beats.unchecked == 0;
+
+  // a fifth opens the byte
+  toggled(0x30);
+  toggled(0x31);
+  toggled(0x32);
+  toggled(0x33);
+  ok &= read(0x99);
+  ok &= f.tlm.beats.compared == 3 && f.tlm.beats.unchecked == 1;
+
+  TlmBurst known = f.write(0x5080, 0x44);
+  f.tlm.on_address(known, at);
+  ok &= f.tlm.on_write_resp(known, AXI_OKAY, at + 1, error);
+  at += 10;
+  ok &= !read(0x99);
+  ok &= read(0x44);
+  ok &= f.tlm.beats.compared == 5 && f.tlm.beats.unchecked == 1;
+  report("candidate_bound", ok);
+}
+
+// A read in flight when an owner write revokes it returns the old data or DECERR, never a write
+// that the new owner made after the owner write.
+void test_revoked_read_window() {
+  Fixture f;
+  std::string error;
+  bool ok = true;
+  TlmBurst base = f.write(0x6000, 0x10);
+  f.tlm.on_address(base, 1);
+  ok &= f.tlm.on_write_resp(base, AXI_OKAY, 2, error);
+  TlmBurst read_new = f.read(0x6000);
+  TlmBurst read_old = f.read(0x6000);
+  TlmBurst read_error = f.read(0x6000);
+  f.tlm.on_address(read_new, 10);
+  f.tlm.on_address(read_old, 10);
+  f.tlm.on_address(read_error, 10);
+  TlmConfig before = f.tlm.regs.cfg;
+  f.tlm.regs.cfg.owner[3] = {true, 1};
+  f.tlm.on_isolation_change(before, 12);
+  TlmBurst w = f.write(0x6000, 0x50);
+  w.port = 1;
+  f.tlm.on_address(w, 13);
+  ok &= f.tlm.on_write_resp(w, AXI_OKAY, 14, error);
+  ok &= !f.beat(read_new, 0x50, 20);
+  ok &= f.beat(read_old, 0x10, 21);
+  ok &= f.beat(read_error, 0x00, 22, AXI_DECERR);
+  TlmBurst owner_read = f.read(0x6000, 1);
+  f.tlm.on_address(owner_read, 23);
+  ok &= f.beat(owner_read, 0x50, 24);
+  report("revoked_read_window", ok);
+}
+
+// A line no write has reached is counted apart and not compared. A burst decoded with two extent
+// values reads one of its two lines, and its write may land on either.
+void test_never_written_and_two_lines() {
+  Fixture f;
+  std::string error;
+  bool ok = true;
+  TlmConfig& cfg = f.tlm.regs.cfg;
+  TlmBurst empty = f.read(0x7000);
+  f.tlm.on_address(empty, 1);
+  ok &= f.beat(empty, 0x5A, 2);
+  ok &= f.tlm.beats.never_written == 1 && f.tlm.beats.compared == 0;
+
+  cfg.owner[4] = {true, 0};
+  cfg.region[1].enable = true;
+  cfg.region[1].size_log2 = kGranLineW;
+  cfg.region[1].base = uint64_t(4) << kGranLineW;
+  cfg.extent[0][1] = {true, 4};
+  cfg.extent[0][2] = {true, 3};
+  const uint64_t granule1 = uint64_t(1) << 28, granule2 = uint64_t(2) << 28;
+  TlmBurst fill3 = f.write(0x100, 0x11);
+  TlmBurst fill4 = f.write(granule1 | 0x100, 0x22);
+  f.tlm.on_address(fill3, 3);
+  f.tlm.on_address(fill4, 4);
+  ok &= f.tlm.on_write_resp(fill3, AXI_OKAY, 5, error);
+  ok &= f.tlm.on_write_resp(fill4, AXI_OKAY, 6, error);
+
+  // host granule 0 moves from device granule 3 to 4 in the handshake cycle
+  f.tlm.regs.prev_cfg = cfg;
+  cfg.extent[0][0] = {true, 4};
+  f.tlm.regs.config_change_cycle = 10;
+  TlmBurst read3 = f.read(0x100), read4 = f.read(0x100), read_bad = f.read(0x100);
+  TlmBurst both = f.write(0x100, 0x44);
+  f.tlm.on_address(read3, 10);
+  f.tlm.on_address(read4, 10);
+  f.tlm.on_address(read_bad, 10);
+  f.tlm.on_address(both, 10);
+  ok &= f.beat(read3, 0x11, 11);
+  ok &= f.beat(read4, 0x22, 11);
+  ok &= !f.beat(read_bad, 0x33, 11);
+  ok &= f.tlm.on_write_resp(both, AXI_OKAY, 12, error);
+  TlmBurst after3 = f.read(granule2 | 0x100), after4 = f.read(granule1 | 0x100), after_bad = f.read(granule1 | 0x100);
+  f.tlm.on_address(after3, 20);
+  f.tlm.on_address(after4, 20);
+  f.tlm.on_address(after_bad, 20);
+  ok &= f.beat(after3, 0x44, 21);
+  ok &= f.beat(after4, 0x22, 21);
+  ok &= !f.beat(after_bad, 0x11, 21);
+  report("never_written_and_two_lines", ok);
 }
 
 void test_register_rules() {
@@ -314,6 +505,10 @@ int main() {
   test_either_order_window();
   test_prefix_only();
   test_isolation_and_regions();
+  test_candidates();
+  test_candidate_bound();
+  test_revoked_read_window();
+  test_never_written_and_two_lines();
   test_register_rules();
   test_error_log_turns();
   std::printf("%d passed, %d failed\n", passed, failed);

@@ -75,6 +75,7 @@ struct ExtraTest {
   std::function<void(TopBench&, std::vector<std::string>& notes)> function;
   int builds;
   bool standalone;  // builds its own benches, so the runner skips the final checks
+  uint64_t min_compared = 1;  // read beats to compare against the model, 0 where no read meets written data
 };
 std::vector<ExtraTest>& extra_tests();
 

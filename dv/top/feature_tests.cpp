@@ -724,7 +724,7 @@ void test_reset_recovery(TopBench& tb, std::vector<std::string>& notes) {
   }
   tb.drain();
   tb.on_cycle = nullptr;
-  if (tb.tlm.checked_beats < 30) tb.fail("only " + text(tb.tlm.checked_beats) + " read beats checked");
+  if (tb.tlm.beats.compared < 30) tb.fail("only " + text(tb.tlm.beats.compared) + " read beats compared");
   notes.push_back(text(uint64_t(rounds)) + " resets; first PREA after " + text(watch.ready_at_prea_min) + " to " +
                   text(watch.ready_at_prea_max) + " cycles with hbm_phy_ready high (counted from rst_n rising); first ACT "
                   "or refresh at least " + text(uint64_t(watch.first_after_prea_min)) + " cycles after it");
@@ -776,7 +776,7 @@ void test_timing_registers(TopBench& tb, std::vector<std::string>& notes) {
                             (depth - 1) | (0u << 8) | (16u << 16)};
   timing_round(tb, first, 9000, notes);
   timing_round(tb, second, 9000, notes);
-  if (tb.tlm.checked_beats < 400) tb.fail("only " + text(tb.tlm.checked_beats) + " read beats checked");
+  if (tb.tlm.beats.compared < 400) tb.fail("only " + text(tb.tlm.beats.compared) + " read beats compared");
 }
 
 // OVERLAPPING REGIONS AND STACK ADDRESS WRAP
@@ -1669,14 +1669,14 @@ void test_refresh_pace(TopBench& tb, std::vector<std::string>& notes) {
 const ExtraTestRegistration registrations[] = {
     ExtraTest{"w_ahead_exclusive", test_w_ahead_exclusive, 3, false},
     ExtraTest{"read_tracker_limit", test_read_tracker_limit, 3, false},
-    ExtraTest{"error_first_port", test_error_first_port, 3, false},
-    ExtraTest{"error_turns", test_error_turns, 3, false},
+    ExtraTest{"error_first_port", test_error_first_port, 3, false, 0},
+    ExtraTest{"error_turns", test_error_turns, 3, false, 0},
     ExtraTest{"phy_ready_drop", test_phy_ready_drop, 3, false},
     ExtraTest{"reset_recovery", test_reset_recovery, 3, false},
     ExtraTest{"timing_registers", test_timing_registers, 3, false},
     ExtraTest{"region_overlap_wrap", test_region_overlap_wrap, 3, false},
     ExtraTest{"error_writes_drop", test_error_writes_drop, 3, false},
-    ExtraTest{"temperature_split", test_temperature_split, 3, false},
+    ExtraTest{"temperature_split", test_temperature_split, 3, false, 0},
     ExtraTest{"reset_values", test_reset_values, 3, false},
     ExtraTest{"row_hit_refresh_due", test_row_hit_refresh_due, 3, false},
     ExtraTest{"fence_loaded", test_fence_loaded, 3, false},

@@ -444,7 +444,7 @@ void test_alias_lines(TopBench& tb, std::vector<std::string>& notes) {
   }
   if (decerr != 8) tb.fail("the non-owner got " + text(decerr) + " DECERR responses of 8");
   notes.push_back(text(directed_bytes) + " bytes read through the other alias checked; " + text(decerr) +
-                  " DECERR to the non-owner; " + text(tb.tlm.checked_beats) + " read beats checked in all");
+                  " DECERR to the non-owner");
 }
 
 // LOCKED WRITES AGAINST HBM_PHY_READY
@@ -516,11 +516,11 @@ void test_locked_phy_edge(TopBench& tb, std::vector<std::string>& notes) {
 }
 
 const ExtraTestRegistration registrations[] = {
-    ExtraTest{"counter_refresh_edge", test_counter_refresh_edge, 3, false},
-    ExtraTest{"counter_error_edge", test_counter_error_edge, 3, true},
-    ExtraTest{"reset_apb_edges", test_reset_apb_edges, 3, false},
+    ExtraTest{"counter_refresh_edge", test_counter_refresh_edge, 3, false, 0},
+    ExtraTest{"counter_error_edge", test_counter_error_edge, 3, true, 0},
+    ExtraTest{"reset_apb_edges", test_reset_apb_edges, 3, false, 0},
     ExtraTest{"alias_lines", test_alias_lines, 3, false},
-    ExtraTest{"locked_phy_edge", test_locked_phy_edge, 3, false},
+    ExtraTest{"locked_phy_edge", test_locked_phy_edge, 3, false, 0},
 };
 
 }  // namespace

@@ -640,7 +640,7 @@ void test_reset_keeps_dram(TopBench& tb, std::vector<std::string>& notes) {
     resets++;
   }
   tb.drain();
-  if (tb.tlm.checked_beats < 50) tb.fail("only " + std::to_string(tb.tlm.checked_beats) + " read beats checked");
+  if (tb.tlm.beats.compared < 50) tb.fail("only " + std::to_string(tb.tlm.beats.compared) + " read beats compared");
   notes.push_back(std::to_string(resets) + " resets, " + std::to_string(open_at_reset) +
                   " banks open at the resets; HBM rules broken: " +
                   rule_summary(tb, {"bank_state", "tRFCpb", "tRP", "tRAS", "tRC", "tRCD", "tWR", "tRTP", "tFAW",

@@ -137,6 +137,31 @@ void test_router_hot_pc(TopBench& tb, std::vector<std::string>& notes) {
 }
 
 // EXTENT AND OWNER WRITES WITH A HOT PC
+// READ-BACK
+// The reads of the hot PC traffic almost never reach a line that it wrote, so the tests read back
+// the first line of every write answered OKAY.
+void keep_written(TopBench& tb, std::vector<std::pair<int, uint64_t>>& written,
+                  std::function<void(int, const TlmBurst&, uint64_t)> count) {
+  for (int p = 0; p < kNumPorts; p++) {
+    tb.hosts[size_t(p)]->on_write_resp = [&written, count, p](const TlmBurst& burst, int resp, uint64_t cycle) {
+      if (count) count(p, burst, cycle);
+      if (resp == AXI_OKAY) written.push_back({p, burst.ax.addr});
+    };
+  }
+}
+
+uint64_t read_back(TopBench& tb, const std::vector<std::pair<int, uint64_t>>& written) {
+  for (auto& host : tb.hosts) host->on_write_resp = nullptr;
+  const uint64_t before = tb.tlm.beats.compared;
+  for (const auto& line : written) {
+    AxiBurst read;
+    read.addr = line.second;
+    tb.hosts[size_t(line.first)]->queue_read(read);
+  }
+  tb.drain();
+  return tb.tlm.beats.compared - before;
+}
+
 // A fenced write waits for every line in flight, and here some of them are hot heads waiting for
 // their turn at the full PC while younger lines of their channels pass them.
 void test_router_hot_fence(TopBench& tb, std::vector<std::string>& notes) {
@@ -152,6 +177,8 @@ void test_router_hot_fence(TopBench& tb, std::vector<std::string>& notes) {
     tb.fail(traffic.problem);
     return;
   }
+  std::vector<std::pair<int, uint64_t>> written;
+  keep_written(tb, written, nullptr);
   tb.on_cycle = [&traffic] { traffic.cycle(); };
   traffic.on = true;
   tb.run(1500);
@@ -190,7 +217,14 @@ void test_router_hot_fence(TopBench& tb, std::vector<std::string>& notes) {
   traffic.on = false;
   tb.drain();
   tb.on_cycle = nullptr;
+  const uint64_t compared = read_back(tb, written);
   tb.check_counters();
+  if (written.size() < 100) tb.fail("only " + std::to_string(written.size()) + " lines written");
+  // Writes in flight at a revoke may or may not land, so a few of their lines stay open.
+  if (10 * compared < 9 * written.size()) {
+    tb.fail("only " + std::to_string(compared) + " of " + std::to_string(written.size()) +
+            " read-back beats compared");
+  }
   if (waited < uint64_t(writes) / 2) {
     tb.fail("only " + std::to_string(waited) + " of " + std::to_string(writes) + " fenced writes waited for a line");
   }
@@ -198,13 +232,15 @@ void test_router_hot_fence(TopBench& tb, std::vector<std::string>& notes) {
   notes.push_back(std::to_string(writes) + " extent and owner writes with a hot PC (" + std::to_string(revoked) +
                   " revoking a granule in use), " + std::to_string(waited) + " waited, longest " +
                   std::to_string(longest) + " cycles; " + std::to_string(traffic.hot_issued) + " hot and " +
-                  std::to_string(traffic.other_issued) + " other lines");
+                  std::to_string(traffic.other_issued) + " other lines, " + std::to_string(compared) + " of " +
+                  std::to_string(written.size()) + " written lines compared on read-back");
 }
 
 // RESET WITH A HOT PC
 void test_router_hot_reset(TopBench& tb, std::vector<std::string>& notes) {
   int resets = 0;
   int64_t fewest_queued = kQueueDepth;
+  std::vector<std::pair<int, uint64_t>> written;
   for (int round = 0; round < 4 && !tb.stalled; round++) {
     tb.power_up();
     Layout layout = tb.basic_layout(false);
@@ -215,6 +251,11 @@ void test_router_hot_reset(TopBench& tb, std::vector<std::string>& notes) {
       return;
     }
     traffic.attach();
+    if (round == 3) {
+      keep_written(tb, written, [&traffic](int port, const TlmBurst& burst, uint64_t cycle) {
+        traffic.count_write_resp(port, burst, cycle);
+      });
+    }
     tb.on_cycle = [&traffic] { traffic.cycle(); };
     traffic.on = true;
     tb.run(uint64_t(tb.rng.range(1500, 3500)));
@@ -230,14 +271,21 @@ void test_router_hot_reset(TopBench& tb, std::vector<std::string>& notes) {
     traffic.detach();
     resets++;
   }
+
+  const uint64_t compared = read_back(tb, written);
   tb.check_counters();
   if (2 * fewest_queued < kQueueDepth) {
     tb.fail("a reset found only " + std::to_string(fewest_queued) + " hot writes in the hot PC's queue of " +
             std::to_string(kQueueDepth));
   }
-  if (tb.tlm.checked_beats < 500) tb.fail("only " + std::to_string(tb.tlm.checked_beats) + " read beats checked");
+  if (written.size() < 100) tb.fail("only " + std::to_string(written.size()) + " lines written in the full round");
+  if (compared < written.size()) {
+    tb.fail("only " + std::to_string(compared) + " of " + std::to_string(written.size()) +
+            " read-back beats compared");
+  }
   notes.push_back(std::to_string(resets) + " resets with at least " + std::to_string(fewest_queued) +
-                  " hot writes queued in the hot PC, then a full round");
+                  " hot writes queued in the hot PC, then a full round, " + std::to_string(compared) + " of its " +
+                  std::to_string(written.size()) + " written lines compared on read-back");
 }
 
 const ExtraTestRegistration registrations[] = {

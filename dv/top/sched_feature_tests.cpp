@@ -2245,16 +2245,18 @@ void unhooked(TopBench& tb, std::vector<std::string>& notes) {
   tb.on_cycle = nullptr;
 }
 
+// The order tests and idle_close_refresh_off read only lines that they never wrote, so they compare
+// no read data and set no minimum.
 const ExtraTestRegistration registrations[] = {
-    ExtraTest{"sched_row_hit_first", unhooked<test_sched_row_hit_first>, 3, false},
-    ExtraTest{"sched_open_row_hit", unhooked<test_sched_open_row_hit>, 3, false},
-    ExtraTest{"sched_age_cap", unhooked<test_sched_age_cap>, 3, false},
-    ExtraTest{"sched_age_order", unhooked<test_sched_age_order>, 3, false},
-    ExtraTest{"sched_batching", unhooked<test_sched_batching>, 3, false},
-    ExtraTest{"refresh_round_robin", unhooked<test_refresh_round_robin>, 3, false},
-    ExtraTest{"sched_row_group", unhooked<test_sched_row_group>, 3, false},
+    ExtraTest{"sched_row_hit_first", unhooked<test_sched_row_hit_first>, 3, false, 0},
+    ExtraTest{"sched_open_row_hit", unhooked<test_sched_open_row_hit>, 3, false, 0},
+    ExtraTest{"sched_age_cap", unhooked<test_sched_age_cap>, 3, false, 0},
+    ExtraTest{"sched_age_order", unhooked<test_sched_age_order>, 3, false, 0},
+    ExtraTest{"sched_batching", unhooked<test_sched_batching>, 3, false, 0},
+    ExtraTest{"refresh_round_robin", unhooked<test_refresh_round_robin>, 3, false, 0},
+    ExtraTest{"sched_row_group", unhooked<test_sched_row_group>, 3, false, 0},
     ExtraTest{"idle_close_refresh_hot", test_idle_close_refresh_hot, 3, true},
-    ExtraTest{"idle_close_refresh_off", test_idle_close_refresh_off, 3, true},
+    ExtraTest{"idle_close_refresh_off", test_idle_close_refresh_off, 3, true, 0},
 };
 
 }  // namespace

@@ -85,9 +85,9 @@ void check_locations(TopBench& tb, const std::map<int, std::set<std::tuple<int, 
 }
 
 void require_checked(TopBench& tb, uint64_t beats) {
-  if (tb.tlm.checked_beats < beats) {
-    tb.fail("only " + std::to_string(tb.tlm.checked_beats) + " read beats were checked, expected at least " +
-            std::to_string(beats));
+  if (tb.tlm.beats.compared < beats) {
+    tb.fail("only " + std::to_string(tb.tlm.beats.compared) +
+            " read beats were compared against the model, expected at least " + std::to_string(beats));
   }
 }
 
@@ -260,8 +260,7 @@ void random_run(TopBench& tb, TestResult& result, const TrafficMix& mix, const A
   }
   require_checked(tb, 200);
   result.notes.push_back(std::to_string(reads) + " reads, " + std::to_string(writes) + " writes, " +
-                         std::to_string(tb.tlm.checked_beats) + " beats checked, " +
-                         std::to_string(tb.tlm.window_reads) + " inside a write window");
+                         std::to_string(tb.tlm.window_reads) + " read beats inside a write window");
 }
 
 void test_random_traffic(TopBench& tb, TestResult& result) {
@@ -1055,8 +1054,7 @@ void test_migration_live(TopBench& tb, TestResult& result) {
   tb.drain();
   tb.check_counters();
   require_checked(tb, 300);
-  result.notes.push_back(std::to_string(moving) + " buckets moved under traffic, " +
-                         std::to_string(tb.tlm.checked_beats) + " beats checked");
+  result.notes.push_back(std::to_string(moving) + " buckets moved under traffic");
 }
 
 // MEASUREMENTS
@@ -1228,6 +1226,7 @@ struct TestEntry {
   const char* name;
   TestFunction function;
   bool standalone;  // builds its own benches
+  uint64_t min_compared = 1;  // read beats to compare against the model, 0 where no read meets written data
 };
 
 const std::vector<TestEntry>& registry() {
@@ -1245,9 +1244,9 @@ const std::vector<TestEntry>& registry() {
       {"protocol_errors", test_protocol_errors, false},
       {"random_errors", test_random_errors, false},
       {"reset_under_traffic", test_reset_under_traffic, false},
-      {"registers", test_registers, false},
-      {"counters", test_counters, false},
-      {"errors_irq", test_errors_irq, false},
+      {"registers", test_registers, false, 0},
+      {"counters", test_counters, false, 0},
+      {"errors_irq", test_errors_irq, false, 0},
       {"refresh_hot", test_refresh_hot, false},
       {"migration_live", test_migration_live, false},
       {"perf_full", test_perf_full, true},
@@ -1276,19 +1275,27 @@ int main(int argc, char** argv) {
   }
   std::vector<TestEntry> tests = registry();
   for (const auto& t : extra_tests()) {
-    tests.push_back({t.name, [t](TopBench& tb, TestResult& result) { t.function(tb, result.notes); }, t.standalone});
+    tests.push_back({t.name, [t](TopBench& tb, TestResult& result) { t.function(tb, result.notes); }, t.standalone,
+                     t.min_compared});
   }
   int passed = 0, failed = 0;
   for (const auto& t : tests) {
     if (!only.empty() && only != t.name) continue;
     auto begin = std::chrono::steady_clock::now();
+    const TlmBeatCounts beats_before = tlm_process_beats();
     TopBench tb(t.name, seed);
     TestResult result;
     t.function(tb, result);
     if (!t.standalone) tb.final_checks();
+    const TlmBeatCounts beats = tlm_process_beats().since(beats_before);
+    if (beats.compared < t.min_compared) {
+      tb.fail("only " + std::to_string(beats.compared) + " read beats of the test were compared against the model, "
+              "expected at least " + std::to_string(t.min_compared));
+    }
     double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
     std::string notes;
     for (const auto& n : result.notes) notes += "; " + n;
+    notes += "; " + beats.text();
     if (tb.ok()) {
       std::printf("PASS %s.%s seed=%llu cycles=%llu time=%.1fs%s\n", kBuildName, t.name, (unsigned long long)seed,
                   (unsigned long long)tb.cycle, seconds, notes.c_str());

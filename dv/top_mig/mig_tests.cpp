@@ -105,18 +105,18 @@ void test_eight_buckets(TopBench& tb, TestResult& result) {
   tb.run(1500);
 
   const std::vector<int> buckets = pick_buckets(tb, setup, kNumStacks > 1 ? 10 : 4);
-  const uint64_t reads_before = tb.tlm.checked_beats;
+  const uint64_t reads_before = tb.tlm.beats.compared;
   MigRun run = migrate_buckets(tb, setup, buckets, 300000);
   if (run.moving < 8) tb.fail("only " + std::to_string(run.moving) + " buckets moved");
   check_migration_done(tb, run, setup);
-  const uint64_t reads_during = tb.tlm.checked_beats - reads_before;
+  const uint64_t reads_during = tb.tlm.beats.compared - reads_before;
   tb.run(1500);
   tb.drain();
   read_back_region(tb, setup);
   tb.check_counters();
-  if (reads_during < 200) tb.fail("only " + std::to_string(reads_during) + " read beats checked during the migration");
+  if (reads_during < 200) tb.fail("only " + std::to_string(reads_during) + " read beats compared during the migration");
   result.notes.push_back(std::to_string(run.moving) + " buckets in " + std::to_string(run.done_cycle - run.start_cycle) +
-                         " cycles, " + std::to_string(reads_during) + " read beats during it, " +
+                         " cycles, " + std::to_string(reads_during) + " read beats compared during it, " +
                          std::to_string(tb.tlm.window_reads) + " inside a write window");
 }
 
@@ -969,6 +969,7 @@ struct TestEntry {
   TestFunction function;
   int builds;
   bool standalone;  // builds its own benches
+  uint64_t min_compared = 1;  // read beats to compare against the model, 0 where no read meets written data
 };
 
 const std::vector<TestEntry>& registry() {
@@ -1016,20 +1017,28 @@ int main(int argc, char** argv) {
   std::vector<TestEntry> tests = registry();
   for (const auto& t : extra_tests()) {
     tests.push_back(
-        {t.name, [t](TopBench& tb, TestResult& result) { t.function(tb, result.notes); }, t.builds, t.standalone});
+        {t.name, [t](TopBench& tb, TestResult& result) { t.function(tb, result.notes); }, t.builds, t.standalone,
+         t.min_compared});
   }
   int passed = 0, failed = 0;
   for (const auto& t : tests) {
     if (!(t.builds & build)) continue;
     if (!only.empty() && only != t.name) continue;
     const auto begin = std::chrono::steady_clock::now();
+    const TlmBeatCounts beats_before = tlm_process_beats();
     TopBench tb(prefix + t.name, seed);
     TestResult result;
     t.function(tb, result);
     if (!t.standalone) tb.final_checks();
+    const TlmBeatCounts beats = tlm_process_beats().since(beats_before);
+    if (beats.compared < t.min_compared) {
+      tb.fail("only " + std::to_string(beats.compared) + " read beats of the test were compared against the model, "
+              "expected at least " + std::to_string(t.min_compared));
+    }
     const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - begin).count();
     std::string notes;
     for (const auto& n : result.notes) notes += "; " + n;
+    notes += "; " + beats.text();
     if (tb.ok()) {
       std::printf("PASS %s%s seed=%llu cycles=%llu time=%.1fs%s\n", prefix.c_str(), t.name, (unsigned long long)seed,
                   (unsigned long long)tb.cycle, seconds, notes.c_str());

@@ -69,13 +69,13 @@ void test_router_hot_mig(TopBench& tb, std::vector<std::string>& notes) {
   hot.on = region.on = true;
   tb.run(1500);
 
-  const uint64_t reads_before = tb.tlm.checked_beats;
+  const uint64_t reads_before = tb.tlm.beats.compared;
   const uint64_t hot_before = hot.hot_issued;
   MigRun run;
   start_migration(tb, run);
   wait_migration(tb, run, 200000);
   check_migration_done(tb, run, setup);
-  const uint64_t reads_during = tb.tlm.checked_beats - reads_before;
+  const uint64_t reads_during = tb.tlm.beats.compared - reads_before;
   const uint64_t hot_during = hot.hot_issued - hot_before;
   tb.run(1000);
   hot.on = region.on = false;
@@ -86,11 +86,11 @@ void test_router_hot_mig(TopBench& tb, std::vector<std::string>& notes) {
 
   if (copies_hot == 0) tb.fail("no copy of the moving buckets reaches the hot PC");
   if (region.issued < 200) tb.fail("only " + text(region.issued) + " bursts to region 0");
-  if (reads_during < 200) tb.fail("only " + text(reads_during) + " read beats checked during the migration");
+  if (reads_during < 200) tb.fail("only " + text(reads_during) + " read beats compared during the migration");
   if (hot_during < 30) tb.fail("only " + text(hot_during) + " hot lines issued during the migration");
   notes.push_back(text(uint64_t(run.moving)) + " buckets in " + text(run.done_cycle - run.start_cycle) + " cycles, " +
                   text(uint64_t(copies_hot)) + " copies on the hot PC, " + text(hot_during) + " hot host lines and " +
-                  text(reads_during) + " read beats checked during the migration, " + text(region.issued) +
+                  text(reads_during) + " read beats compared during the migration, " + text(region.issued) +
                   " bursts to region 0");
 }
 
@@ -326,13 +326,13 @@ void test_router_mig_read_pass(TopBench& tb, std::vector<std::string>& notes) {
 
   MigRun run;
   const uint64_t bursts_before = region.issued;
-  const uint64_t beats_before = tb.tlm.checked_beats;
+  const uint64_t beats_before = tb.tlm.beats.compared;
   start_migration(tb, run);
   watching = true;
   wait_migration(tb, run, 200000);
   watching = false;
   const uint64_t bursts_during = region.issued - bursts_before;
-  const uint64_t beats_during = tb.tlm.checked_beats - beats_before;
+  const uint64_t beats_during = tb.tlm.beats.compared - beats_before;
   check_migration_done(tb, run, setup);
   tb.run(500);
   hot_on = region.on = false;
@@ -350,7 +350,7 @@ void test_router_mig_read_pass(TopBench& tb, std::vector<std::string>& notes) {
             " cycles of the migration");
   }
   if (bursts_during < 200) tb.fail("only " + text(bursts_during) + " bursts to region 0 during the migration");
-  if (beats_during < 100) tb.fail("only " + text(beats_during) + " read beats checked during the migration");
+  if (beats_during < 100) tb.fail("only " + text(beats_during) + " read beats compared during the migration");
 
   // Each line starts only once the line four below it is done, so its copy read follows the RD of
   // that line, and at most three copy reads can pass one that waits.
@@ -383,7 +383,7 @@ void test_router_mig_read_pass(TopBench& tb, std::vector<std::string>& notes) {
                   " cycles, copy reads past the waiting one per bucket" + figure + ", hot PC full in " +
                   text(full_cycles) + " of " + text(watched_cycles) + " cycles, " + text(hot_wr) + " hot writes, " +
                   text(bursts_during) + " bursts to region 0 and " + text(beats_during) +
-                  " read beats checked during the migration");
+                  " read beats compared during the migration");
 }
 
 const ExtraTestRegistration registrations[] = {

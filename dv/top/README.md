@@ -58,8 +58,37 @@ AW order, from the writes whose B came before the AR up to those whose AW came b
 keep writes at beat granularity inside the window, so a burst that writes one line twice is also
 allowed to show its first beat alone. CNT_RD_LINES and CNT_WR_LINES are checked against a range
 for narrow WRAP bursts that return to their first line, because the number of line requests for
-those is not fixed. A write whose region is disabled while it is in flight may or may not land,
-so its bytes are left unchecked afterwards.
+those is not fixed.
+
+A write that may or may not land adds its bytes to the line as candidates beside the values they
+held. This covers a write in flight while its region is enabled or disabled or its extent or owner
+entry is revoked, and a write whose extent was written in its handshake cycle. A read must return
+one of the candidates, and a read after the write's B narrows them to the value read. A byte keeps
+at most four candidates, and one that would need a fifth is not compared until the next write of
+the port to it, which takes effect after the others in AW order and makes it known again. A read
+that an extent or owner write may revoke sees no write whose AW came at or after that write. Lines
+that no write has reached since reset are not compared, because DRAM contents after a reset are
+undefined.
+
+## Compared beats
+
+A read beat counts as compared when at least one of its bytes was checked against a known value or
+a set of candidates. Every result line ends with four counts of read beats: compared, of lines
+never written, left unchecked (written, but with every byte open) and with an error response. Each
+test has a minimum of compared beats, and the runner fails a test that compares fewer. The
+minimum is 1 unless the registration gives another. It is 0 where no read meets written data:
+
+- `registers`, `counter_refresh_edge`, `reset_apb_edges`, `locked_phy_edge` and `temperature_split`
+  make no host read,
+- `errors_irq`, `counter_error_edge`, `error_first_port` and `error_turns` read only through error
+  responses, whose zero data is checked,
+- `counters`, `idle_close_refresh_off`, `refresh_round_robin` and the `sched_*` tests read only
+  lines that they never wrote.
+
+Tests with random traffic also set their own minimum of compared beats in their code (for example
+200 in `random_traffic` and 1,000 in `bursts_directed`). `router_hot_fence` and `router_hot_reset`
+read back every line written with an OKAY response, because their hot PC traffic almost never
+reads a line it wrote.
 
 The scheduler tests (`sched_*`, `refresh_round_robin`) cannot see when a request enters its PC
 queue, so they bound that cycle by the address handshake, by an OWNER write to an unused granule
