@@ -35,6 +35,10 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - Every top-level test checks that each PC's recovery PREA is registered at the edge at which its stack's tick model stops holding the tick counter, and the thermal bench checks the tick generator against the tick model in every cycle, so the model's ticks fall on the block's own edges. A tick model started one edge early or late fails at the first recovery (run with one_pc_single, reset_recovery and refresh_pace). The owed count takes each tick from the next cycle on, as the Refresh section gives it, but owed counts that took the tick one edge earlier passed reset_recovery, refresh_pace, refresh_hot, row_hit_refresh_due and refresh_round_robin in the small build, and one edge later passed those and refresh_spread, phy_ready_drop and tick_hot_late. A tick only ever lets the block refresh more, and pull-in keeps one refresh of margin, so the block's commands never come within a cycle of either bound. Only a REFab registered exactly at the next tick would show the early side, and that needs a forced refresh of exactly F cycles at a tick period of F, which no top-level test sets up.
    * - In the top-level benches each migration property instance watches one line.
      - One instance watches the first line the engine copies, from its copy read on, and takes few host writes in most tests. The other watches device line 0 from reset, and only top_mig_first_line_hammer aims traffic at it. A fault that misplaces writes to other lines is caught by the read checks and the map checker alone. Against the finished-bucket fault below, the first instance fired in 3 of the 9 top-level migration tests that fail in the large build and in 4 of the 6 in the small build, and the line 0 instance only in top_mig_first_line_hammer.
+   * - Some top-level tests compare no read data, and the measurement tests compare little.
+     - counters, idle_close_refresh_off, refresh_round_robin and the six sched tests read only lines that they never wrote, so the transaction-level model checks their responses but no data, and their minimum of compared beats is 0. In the small build they read 17 to 622 such beats each. The measurement tests read random lines that their writes seldom reach, and in the small build compared 3 (router_hot_pc) to 14 (refresh_spread) of 24,000 to 60,000 read beats. Writing every line before it is read would change the bank states that the order tests set up and the load that the measurements set, so it was not done.
+   * - The transaction-level model takes a burst accepted before an EXTENT or OWNER write completes as decoded with the old tables, unless its handshake is in the cycle of the write.
+     - The interface specification lets such a burst be decoded with either value, because it can wait in the AR or AW queue past the write. The model also revokes a burst in flight only when its address becomes illegal, not when its extent entry comes to name another device granule of the same port, which the line check at the ingress exit revokes as well. Both make the model stricter than the specification, so a test could fail on a correct design but not pass a wrong one. router_hot_fence keeps port 1 idle when its granule comes back for this reason.
    * - Mutant row 9 is waived.
      - It changes only the reset value of the read tracker's ``id_q``, which is read only behind its entry's valid bit, so no simulation can see it. Its eqy proof did not finish one partition in 11 minutes, and the Yosys equivalence passes did not finish their first structural step on the read path in 10 minutes, so it is not claimed as equivalent. It is one of the two waivers the requirements allow.
    * - The four scheduler rows of the mutant table were drawn on the changed RTL with the shares of the RTL before the change.

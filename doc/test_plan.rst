@@ -82,6 +82,16 @@ predicts PSLVERR and read data, the HBM command model checks every timing rule, 
 beat and refresh bound in every cycle, and no assertion may fire. The third column names what the
 test adds to these checks.
 
+The model compares a read byte only where it knows the value or a set of candidates for it. Bytes
+of lines that no write has reached since reset are not compared, and neither is a byte that writes
+which may or may not land have left with more than four candidates. A read beat counts as compared
+when at least one of its bytes was compared, and every result line gives the read beats compared,
+of lines never written, left unchecked and with an error response. Every top-level test has a
+minimum of compared beats and fails below it. The minimum is 1 unless the test sets a larger one,
+and 0 for the tests in which no read meets written data, which ``dv/top/README.md`` lists. Among
+those, counters, idle_close_refresh_off, refresh_round_robin and the sched tests read only lines
+that they never wrote (see ``doc/known_issues.rst``).
+
 .. list-table::
    :header-rows: 1
    :widths: 26 30 44

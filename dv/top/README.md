@@ -70,6 +70,12 @@ that an extent or owner write may revoke sees no write whose AW came at or after
 that no write has reached since reset are not compared, because DRAM contents after a reset are
 undefined.
 
+The scheduler tests (`sched_*`, `refresh_round_robin`) cannot see when a request enters its PC
+queue, so they bound that cycle by the address handshake, by an OWNER write to an unused granule
+made 32 cycles later (a fence), and by the first command of any later request of the same channel.
+Their order checker accepts every order that these bounds and the DRAM timing leave open. The rules
+and the points the specification leaves free are listed in `doc/test_plan.rst`.
+
 ## Compared beats
 
 A read beat counts as compared when at least one of its bytes was checked against a known value or
@@ -78,8 +84,8 @@ never written, left unchecked (written, but with every byte open) and with an er
 test has a minimum of compared beats, and the runner fails a test that compares fewer. The
 minimum is 1 unless the registration gives another. It is 0 where no read meets written data:
 
-- `registers`, `counter_refresh_edge`, `reset_apb_edges`, `locked_phy_edge` and `temperature_split`
-  make no host read,
+- `registers`, `counter_refresh_edge`, `reset_apb_edges`, `locked_phy_edge`, `temperature_split` and
+  `end_edges` of `dv/top_mig` make no host read,
 - `errors_irq`, `counter_error_edge`, `error_first_port` and `error_turns` read only through error
   responses, whose zero data is checked,
 - `counters`, `idle_close_refresh_off`, `refresh_round_robin` and the `sched_*` tests read only
@@ -87,14 +93,8 @@ minimum is 1 unless the registration gives another. It is 0 where no read meets 
 
 Tests with random traffic also set their own minimum of compared beats in their code (for example
 200 in `random_traffic` and 1,000 in `bursts_directed`). `router_hot_fence` and `router_hot_reset`
-read back every line written with an OKAY response, because their hot PC traffic almost never
+read back the first line of every write answered OKAY, because their hot PC traffic almost never
 reads a line it wrote.
-
-The scheduler tests (`sched_*`, `refresh_round_robin`) cannot see when a request enters its PC
-queue, so they bound that cycle by the address handshake, by an OWNER write to an unused granule
-made 32 cycles later (a fence), and by the first command of any later request of the same channel.
-Their order checker accepts every order that these bounds and the DRAM timing leave open. The rules
-and the points the specification leaves free are listed in `doc/test_plan.rst`.
 
 ## Measurements
 
