@@ -231,7 +231,7 @@ void test_end_edges(TopBench& tb, std::vector<std::string>& notes) {
 }
 
 const ExtraTestRegistration registrations[] = {
-    ExtraTest{"end_edges", test_end_edges, 3, true},
+    ExtraTest{"end_edges", test_end_edges, 3, true, 0},
 };
 
 }  // namespace
