@@ -21,6 +21,7 @@ benches=(
   "mig:make -s -C dv/mig run"
   "thermal:make -s -C dv/thermal run"
   "rebal:make -s -C dv/rebal run"
+  "router:make -s -C dv/router run"
   "top_large:make -s -C dv/top run BUILD=large"
   "top_small:make -s -C dv/top run BUILD=small"
   "top_mig_large:make -s -C dv/top_mig run BUILD=large"

@@ -29,6 +29,8 @@ module hbc_stack_router
   localparam int unsigned CREDIT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned ENTRIES = 3;  // head, second and skid
   localparam int unsigned LINE_SLOT_W = 2;
+  localparam int unsigned URGENT_MISSES = 32;  // credits a write head lets go before it is urgent
+  localparam int unsigned MISS_W = $clog2(URGENT_MISSES) + 1;
 
   // The stack index is not needed inside the router.
   logic unused_stack_id;
@@ -58,6 +60,8 @@ module hbc_stack_router
   logic         [       NUM_WR-1:0][       LANE_W-1:0]                    pres_lane;
   logic         [       NUM_WR-1:0][  LINE_SLOT_W-1:0]                    pres_slot;
   logic         [PCS_PER_STACK-1:0]                                       credit_ok;
+  logic         [       NUM_WR-1:0]                                       write_urgent;
+  logic         [       NUM_WR-1:0][       LANE_W-1:0]                    write_head_lane;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_window
     logic [      ENTRIES-1:0] valid;
@@ -135,18 +139,41 @@ module hbc_stack_router
       logic [     LANE_W-1:0] second_lane;
       logic [    ENTRIES-1:0] slot_used;
       logic [LINE_SLOT_W-1:0] free_slot;
+      logic                   head_credit;
+      logic [     MISS_W-1:0] missed_q;
+      logic                   missed_clear;
+      logic                   missed_en;
 
       assign head_lane = win_req_q[c][0].pc[LANE_W-1:0];
       assign second_lane = win_req_q[c][1].pc[LANE_W-1:0];
 
-      assign head_can[c]        = valid[0] && ((win_pc_q[c][0] & credit_ok) != '0) &&
-          pool_free_valid[head_lane];
+      // The second is held back while the head is urgent, so the channel takes no pool entry
+      // that the head's lane has reserved for it.
+      assign head_credit = (win_pc_q[c][0] & credit_ok) != '0;
+      assign head_can[c] = valid[0] && head_credit && pool_free_valid[head_lane];
       assign second_can[c]      = valid[1] && ((win_pc_q[c][1] & credit_ok) != '0) &&
           pool_free_valid[second_lane];
-      assign second_eligible[c] = valid[1] && !same_pc &&
+      assign second_eligible[c] = valid[1] && !same_pc && !write_urgent[W] &&
           (pool_free_valid[head_lane] || (head_lane != second_lane));
       assign pres_lane[W] = present_second[c] ? second_lane : head_lane;
       assign pres_slot[W] = present_second[c] ? win_slot_q[W][1] : win_slot_q[W][0];
+
+      // MISSED CREDITS
+      // The head counts the cycles in which its PC has a credit and it is not admitted. The count
+      // stops at URGENT_MISSES, whose bit marks the head urgent. A PC that holds no credit for a
+      // long time (a PHY stall) makes no head urgent, because no other channel can use it either.
+      assign missed_clear = pop_head[c] || !valid[0];
+      assign missed_en = missed_clear || (head_credit && !write_urgent[W]);
+      assign write_urgent[W] = missed_q[MISS_W-1];
+      assign write_head_lane[W] = head_lane;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          missed_q <= '0;
+        end else if (missed_en) begin
+          missed_q <= missed_clear ? '0 : missed_q + 1'b1;
+        end
+      end
 
       // A line is written once into a free slot and stays there until its entry is admitted.
       // The skid is empty whenever a line arrives, so one of the three slots is free.
@@ -206,14 +233,21 @@ module hbc_stack_router
   end
 
   // LANE WRITE ARBITRATION
+  // While a lane has an urgent head, its arbiter sees only the urgent heads, and the winner keeps
+  // the lane through cycles in which its PC has no credit. A head that can request only in some
+  // cycles could otherwise lose the lane in each of them to writers whose PCs have credit.
   logic [NUM_LANES-1:0][NUM_WR-1:0] lane_request;
+  logic [NUM_LANES-1:0][NUM_WR-1:0] lane_urgent;
+  logic [NUM_LANES-1:0][NUM_WR-1:0] lane_arb_request;
   logic [NUM_LANES-1:0][NUM_WR-1:0] lane_grant;
 
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       for (int w = 0; w < NUM_WR; w++) begin
         lane_request[l][w] = pres_can[2*w+1] && (int'(pres_lane[w]) == l);
+        lane_urgent[l][w]  = write_urgent[w] && (int'(write_head_lane[w]) == l);
       end
+      lane_arb_request[l] = (lane_urgent[l] != '0) ? lane_urgent[l] : lane_request[l];
     end
   end
 
@@ -223,7 +257,7 @@ module hbc_stack_router
     ) u_arb (
         .clk    (clk),
         .rst_n  (rst_n),
-        .req    (lane_request[l]),
+        .req    (lane_arb_request[l]),
         .advance(pool_alloc[l]),
         .grant  (lane_grant[l])
     );

@@ -25,7 +25,8 @@ module hbc_stack_router_chk
     input logic         [              1:0]                 epoch_busy,
     input logic         [PCS_PER_STACK-1:0][  CREDIT_W-1:0] credit_cnt_q,
     input logic         [PCS_PER_STACK-1:0][    NUM_CH-1:0] pc_grant,
-    input logic         [    NUM_LANES-1:0][    NUM_WR-1:0] lane_grant
+    input logic         [    NUM_LANES-1:0][    NUM_WR-1:0] lane_grant,
+    input logic         [       NUM_WR-1:0]                 write_urgent
 );
 
   localparam int unsigned WINDOW_ENTRIES = 3;  // head, second and skid
@@ -34,18 +35,39 @@ module hbc_stack_router_chk
   localparam int unsigned SHADOW_CNT_W = 3;
   localparam int unsigned FOLD_W = 32;
   localparam int unsigned WAIT_W = 8;
+  localparam int unsigned HEAD_WAIT_W = 16;
+  localparam int unsigned GAP_W = 8;
 
   // WAIT BOUNDS
   // A PC arbiter grants one of its requesters in every cycle that has one, and its priority moves
   // past the winner. A head that requests without a break is therefore granted before any other
-  // channel is granted twice. A read head that can request waits at most NUM_CH - 1 cycles. A
-  // write head waits for its lane grant through at most NUM_WR - 1 allocations of its lane to
-  // other writes, and while it holds the lane grant only read channels compete at its PC, so it
-  // waits at most NUM_CH / 2 cycles there. The write head's total wait has no cycle bound, because
-  // a lane winner that loses its PC credit hands the lane grant on without an allocation.
+  // channel is granted twice. A read head that can request waits at most NUM_CH - 1 cycles. While
+  // its lane has no urgent head, a write head that can request waits through at most NUM_WR - 1
+  // allocations of its lane to other writes, and while it holds the lane grant only read channels
+  // compete at its PC, so it waits at most NUM_CH / 2 cycles there.
+  //
+  // A write head becomes urgent in the cycle after its PC has had a credit in URGENT_MISSES cycles
+  // without admitting it, which takes at most URGENT_MISSES * (CREDIT_GAP + 1) cycles. Its lane
+  // then serves urgent heads only, and the holder keeps the lane until it is admitted, so the pool
+  // offer stays up once it is up and the holder asks its PC in every cycle with a credit. The
+  // holder is admitted within
+  //   S = POOL_GAP + (NUM_CH / 2 + 1) * (CREDIT_GAP + 1)
+  // cycles, because at most NUM_CH / 2 reads go first. Before an urgent head gets its turn, each
+  // other writer can be admitted once and can take the lane from the holder once, when it becomes
+  // urgent itself, so a write head waits at most
+  //   WRITE_WAIT_MAX = URGENT_MISSES * (CREDIT_GAP + 1) + (2 * NUM_WR - 1) * S
+  // cycles. The bound holds while no PC of the head's lane keeps a zero credit count for more than
+  // CREDIT_GAP cycles and the lane's pool offer is never down for more than POOL_GAP cycles. Both
+  // gaps are measured, and a head is not checked if either was exceeded while it waited.
   localparam int unsigned READ_WAIT_MAX = NUM_CH - 1;
   localparam int unsigned LANE_PASS_MAX = NUM_WR - 1;
   localparam int unsigned LANE_HOLD_MAX = NUM_CH / 2;
+  localparam int unsigned URGENT_MISSES = 32;
+  localparam int unsigned CREDIT_GAP = 64;
+  localparam int unsigned POOL_GAP = 64;
+  localparam int unsigned HOLD_MAX = POOL_GAP + (NUM_CH / 2 + 1) * (CREDIT_GAP + 1);
+  localparam int unsigned WRITE_WAIT_MAX = URGENT_MISSES * (CREDIT_GAP + 1) +
+      (2 * NUM_WR - 1) * HOLD_MAX;
 
   typedef struct packed {
     logic              is_write;
@@ -70,17 +92,25 @@ module hbc_stack_router_chk
   // SHADOW WINDOWS
   // Each channel's entries are kept in arrival order and removed when the router grants them.
   // The granted PC names the entry, which must be the oldest one for that PC.
-  shadow_t [NUM_CH-1:0][SHADOW_DEPTH-1:0] shadow_q;
-  logic    [NUM_CH-1:0][SHADOW_CNT_W-1:0] shadow_cnt_q;
-  shadow_t [NUM_CH-1:0]                   popped_q;
-  logic    [NUM_CH-1:0]                   popped_valid_q;
-  logic    [NUM_CH-1:0]                   in_fire;
-  logic    [NUM_CH-1:0]                   pop_valid;
-  logic    [NUM_CH-1:0]                   pop_found;
-  logic    [NUM_CH-1:0][SHADOW_IDX_W-1:0] pop_index;
-  logic    [NUM_CH-1:0]                   pass;
-  logic    [NUM_CH-1:0]                   head_can;
-  logic    [NUM_CH-1:0]                   head_popped;
+  shadow_t [   NUM_CH-1:0][SHADOW_DEPTH-1:0] shadow_q;
+  logic    [   NUM_CH-1:0][SHADOW_CNT_W-1:0] shadow_cnt_q;
+  shadow_t [   NUM_CH-1:0]                   popped_q;
+  logic    [   NUM_CH-1:0]                   popped_valid_q;
+  logic    [   NUM_CH-1:0]                   in_fire;
+  logic    [   NUM_CH-1:0]                   pop_valid;
+  logic    [   NUM_CH-1:0]                   pop_found;
+  logic    [   NUM_CH-1:0][SHADOW_IDX_W-1:0] pop_index;
+  logic    [   NUM_CH-1:0]                   pass;
+  logic    [   NUM_CH-1:0]                   head_can;
+  logic    [   NUM_CH-1:0]                   head_popped;
+  logic    [   NUM_CH-1:0][      LANE_W-1:0] pop_lane;
+  logic    [   NUM_WR-1:0]                   head_urgent;
+  logic    [   NUM_WR-1:0]                   head_unchecked;
+  logic    [   NUM_WR-1:0][      LANE_W-1:0] write_head_lane;
+  logic    [NUM_LANES-1:0]                   lane_urgent;
+  logic    [NUM_LANES-1:0]                   lane_late;
+  logic    [   NUM_CH-1:0][ HEAD_WAIT_W-1:0] head_wait_q;
+  logic    [   NUM_CH-1:0][      WAIT_W-1:0] head_missed_q;
 
   for (genvar c = 0; c < NUM_CH; c++) begin : g_channel
     shadow_t [ SHADOW_DEPTH-1:0] shadow_next;
@@ -91,9 +121,10 @@ module hbc_stack_router_chk
     logic    [PCS_PER_STACK-1:0] grant_column;
     logic    [       LANE_W-1:0] head_lane;
 
-    assign in_fire[c] = in_valid[c] && in_ready[c];
-    assign head_pc    = shadow_q[c][0].pc;
-    assign head_lane  = head_pc[LANE_W-1:0];
+    assign in_fire[c]  = in_valid[c] && in_ready[c];
+    assign head_pc     = shadow_q[c][0].pc;
+    assign head_lane   = head_pc[LANE_W-1:0];
+    assign pop_lane[c] = pop_pc[LANE_W-1:0];
 
     always_comb begin
       in_entry = '{
@@ -158,6 +189,24 @@ module hbc_stack_router_chk
       end
     end
 
+    // Head wait, in cycles and in cycles with a credit at the head's PC
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_wait_q[c]   <= '0;
+        head_missed_q[c] <= '0;
+      end else if ((shadow_cnt_q[c] == '0) || head_popped[c]) begin
+        head_wait_q[c]   <= '0;
+        head_missed_q[c] <= '0;
+      end else begin
+        if (head_wait_q[c] != '1) begin
+          head_wait_q[c] <= head_wait_q[c] + 1'b1;
+        end
+        if ((credit_cnt_q[head_pc] != '0) && (head_missed_q[c] != '1)) begin
+          head_missed_q[c] <= head_missed_q[c] + 1'b1;
+        end
+      end
+    end
+
     always_ff @(posedge clk) begin
       shadow_q[c] <= shadow_next;
       if (pop_valid[c]) begin
@@ -195,13 +244,31 @@ module hbc_stack_router_chk
       localparam int unsigned W = c / 2;
       logic [WAIT_W-1:0] lane_pass_q;
       logic [WAIT_W-1:0] lane_hold_q;
+      logic              premise_missed_q;
+      logic              premise_missed;
+
+      assign head_urgent[W] = (shadow_cnt_q[c] != '0) &&
+          (head_missed_q[c] >= WAIT_W'(URGENT_MISSES));
+      assign write_head_lane[W] = head_lane;
+      assign premise_missed = premise_missed_q || lane_late[head_lane];
+      assign head_unchecked[W] = premise_missed;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          premise_missed_q <= 1'b0;
+        end else if ((shadow_cnt_q[c] == '0) || head_popped[c]) begin
+          premise_missed_q <= 1'b0;
+        end else begin
+          premise_missed_q <= premise_missed;
+        end
+      end
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           lane_pass_q <= '0;
           lane_hold_q <= '0;
         end else begin
-          if (head_can[c] && !head_popped[c]) begin
+          if (head_can[c] && !head_popped[c] && !lane_urgent[head_lane]) begin
             lane_pass_q <= lane_pass_q + WAIT_W'(pool_alloc[head_lane]);
           end else begin
             lane_pass_q <= '0;
@@ -223,6 +290,24 @@ module hbc_stack_router_chk
 
       a_write_pc_wait :
       assert property (@(posedge clk) disable iff (!rst_n) lane_hold_q <= WAIT_W'(LANE_HOLD_MAX));
+
+      a_write_wait :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !premise_missed |-> (head_wait_q[c] <= HEAD_WAIT_W'(WRITE_WAIT_MAX)));
+
+      // Urgent heads
+      a_urgent_flag :
+      assert property (@(posedge clk) disable iff (!rst_n) write_urgent[W] == head_urgent[W]);
+
+      a_urgent_not_passed :
+      assert property (@(posedge clk) disable iff (!rst_n) head_urgent[W] |-> !pass[c]);
+
+      c_urgent_admitted :
+      cover property (@(posedge clk) disable iff (!rst_n) head_urgent[W] && head_popped[c]);
+
+      c_urgent_checked :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          head_urgent[W] && head_popped[c] && !premise_missed);
 
       a_write_data :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -345,10 +430,56 @@ module hbc_stack_router_chk
         queue_room_q[p] <= (CREDIT_W + 1)'(QUEUE_DEPTH));
   end
 
-  // POOL WRITES
+  // POOL WRITES AND LANE RESERVATION
+  logic [PCS_PER_STACK-1:0][GAP_W-1:0] credit_zero_q;
+
+  for (genvar p = 0; p < PCS_PER_STACK; p++) begin : g_credit_gap
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credit_zero_q[p] <= '0;
+      end else if (credit_cnt_q[p] != '0) begin
+        credit_zero_q[p] <= '0;
+      end else if (credit_zero_q[p] != '1) begin
+        credit_zero_q[p] <= credit_zero_q[p] + 1'b1;
+      end
+    end
+  end
+
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     logic [PCS_PER_STACK/NUM_LANES-1:0] lane_write_enq;
     logic                               tag_match;
+    logic [                  GAP_W-1:0] pool_down_q;
+    logic                               credit_late;
+    logic                               foreign_alloc;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pool_down_q <= '0;
+      end else if (pool_free_valid[l]) begin
+        pool_down_q <= '0;
+      end else if (pool_down_q != '1) begin
+        pool_down_q <= pool_down_q + 1'b1;
+      end
+    end
+
+    always_comb begin
+      credit_late = 1'b0;
+      for (int k = 0; k < PCS_PER_STACK / NUM_LANES; k++) begin
+        credit_late = credit_late || (32'(credit_zero_q[k*NUM_LANES+l]) > CREDIT_GAP);
+      end
+      lane_late[l]   = credit_late || (32'(pool_down_q) > POOL_GAP);
+      lane_urgent[l] = 1'b0;
+      foreign_alloc  = 1'b0;
+      for (int w = 0; w < NUM_WR; w++) begin
+        lane_urgent[l] = lane_urgent[l] || (head_urgent[w] && (int'(write_head_lane[w]) == l));
+        foreign_alloc = foreign_alloc ||
+            (pop_valid[2*w+1] && (int'(pop_lane[2*w+1]) == l) && !head_urgent[w]);
+      end
+    end
+
+    // Only an urgent head takes a lane that has one.
+    a_urgent_reserve :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_urgent[l] |-> !foreign_alloc);
 
     always_comb begin
       tag_match = 1'b1;
@@ -404,16 +535,23 @@ module hbc_stack_router_chk
 
   // BLOCKED CYCLES
   // A channel is blocked in a cycle with a valid head and no admission from the channel. The
-  // counts are reported at the end of the run and never checked.
+  // counts, the longest head wait and the write heads admitted urgent or outside the premise of
+  // a_write_wait are reported at the end of the run and never checked.
   int unsigned cycles;
   int unsigned blocked_cycles     [NUM_CH];
   int unsigned backpressure_cycles[NUM_CH];
+  int unsigned longest_wait       [NUM_CH];
+  int unsigned urgent_heads       [NUM_CH];
+  int unsigned unchecked_heads    [NUM_CH];
 
   initial begin
     cycles = 0;
     for (int c = 0; c < NUM_CH; c++) begin
       blocked_cycles[c]      = 0;
       backpressure_cycles[c] = 0;
+      longest_wait[c]        = 0;
+      urgent_heads[c]        = 0;
+      unchecked_heads[c]     = 0;
     end
   end
 
@@ -423,15 +561,25 @@ module hbc_stack_router_chk
       for (int c = 0; c < NUM_CH; c++) begin
         blocked_cycles[c] <= blocked_cycles[c] + 32'((shadow_cnt_q[c] != '0) && !pop_valid[c]);
         backpressure_cycles[c] <= backpressure_cycles[c] + 32'(in_valid[c] && !in_ready[c]);
+        if (head_popped[c] && (32'(head_wait_q[c]) > longest_wait[c])) begin
+          longest_wait[c] <= 32'(head_wait_q[c]);
+        end
+      end
+      for (int w = 0; w < NUM_WR; w++) begin
+        urgent_heads[2*w+1] <= urgent_heads[2*w+1] + 32'(head_popped[2*w+1] && head_urgent[w]);
+        unchecked_heads[2*w+1] <= unchecked_heads[2*w+1] +
+            32'(head_popped[2*w+1] && head_unchecked[w]);
       end
     end
   end
 
   final begin
     for (int c = 0; c < NUM_CH; c++) begin
-      $display("router s%0d ch%0d blocked %0.4f backpressure %0.4f cycles %0d", STACK_ID, c,
-               (cycles == 0) ? 0.0 : real'(blocked_cycles[c]) / real'(cycles),
-               (cycles == 0) ? 0.0 : real'(backpressure_cycles[c]) / real'(cycles), cycles);
+      $write("router s%0d ch%0d blocked %0.4f backpressure %0.4f", STACK_ID, c,
+             (cycles == 0) ? 0.0 : real'(blocked_cycles[c]) / real'(cycles),
+             (cycles == 0) ? 0.0 : real'(backpressure_cycles[c]) / real'(cycles));
+      $display(" longest head wait %0d urgent %0d unchecked %0d cycles %0d", longest_wait[c],
+               urgent_heads[c], unchecked_heads[c], cycles);
     end
   end
 
