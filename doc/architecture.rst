@@ -153,9 +153,11 @@ occupancy, which covers every window entry and the output register.
 
 The router checker counts, per channel, the cycles in which the channel holds a request and none
 of its requests is admitted (blocked), and those in which its input is offered a request it does
-not take (backpressure), and prints both at the end of a run. The figures below are from the hot
-run of perf_full with open page (seed 101). The figures before the window come from the RTL before
-it with only the counting added, in a copy outside the repository.
+not take (backpressure). It prints both at the end of a run, with the longest wait of a head and,
+for a write channel, the number of heads admitted urgent and of those whose wait it could not
+check (see Write wait bound). The figures below are from the hot run of perf_full with open page
+(seed 101). The figures before the window come from the RTL before it with only the counting
+added, in a copy outside the repository.
 
 .. list-table::
    :header-rows: 1
@@ -190,6 +192,44 @@ A small-build read channel must be admitted about 0.9 times per cycle, because b
 to the one stack, so the window recovers little there. Its PC queues run near full, and a read
 channel has no admissible entry in about a fifth of the cycles. Deeper windows were tried on a
 copy (see the known issues) and not kept, because they cost far more area than they returned.
+
+Write wait bound
+~~~~~~~~~~~~~~~~
+
+Round robin alone does not bound a write head in cycles. A write head can request only in cycles in
+which its PC has a credit, and it can lose the lane in each of them to writers whose PCs have one.
+The lane grant then passes on with no allocation, so the lane arbiter never counts the loss. In the
+case that showed it, port 0 writes one line to PC 0 of the small build, whose queue a read stream
+keeps full, while port 1 and the migration engine stream writes to PC 8, the other PC of lane 0. PC
+8 drains one entry every 4 cycles and PC 0 one every 8. The lane grant alternates between port 1 and
+the engine, and PC 0's credit always comes in a cycle in which the engine holds the lane, so the
+read takes it. The write was not admitted in 100,000 cycles while the other channels were admitted
+37,500 times.
+
+We therefore let a write head count the cycles in which its PC has a credit and it is not admitted.
+After 32 of them the head is urgent. While a lane has an urgent head, the lane arbiter sees only the
+urgent heads, and the one it grants keeps the lane until it is admitted, also in cycles in which its
+PC has no credit. An urgent head is not passed by its second entry. Nothing else then takes the
+lane's pool entries, so the pool offer stays up once it is up, and the head asks its PC in every
+cycle with a credit, where round robin lets at most one request of each read channel go first. A PC
+with no credit at all makes no head urgent, because the count stops with the credits, so a PHY stall
+or the bring-up reserves no lane. With N_W write channels and N_C channels per router, a write head
+is admitted within W cycles as long as no PC of its lane keeps a zero credit count for more than G
+cycles and the lane's pool offer is never down for more than P cycles::
+
+    W = 32 (G + 1) + (2 N_W - 1) (P + (N_C / 2 + 1) (G + 1))
+
+The first term is the time to become urgent. An urgent head that holds the lane is admitted within
+the last bracket, and before its turn each other writer of the lane can be admitted once and can
+take the lane from the holder once, when it becomes urgent itself. The router checker measures both
+gaps and checks the bound with G and P at 64 (3,700 cycles in the small build and 6,166 in the
+large) for every head whose gaps stayed within them. The router testbench (``dv/router``) checks it
+for the gaps it measures.
+
+In the small build's router tests and perf_full the checker counted no urgent head, so the rule
+does not act there, and the figures of perf_full above and in the known issues are unchanged. With
+``syn/synth_unit.sh`` the rule maps to 190 more cells in the small build (44,330) and 417 more in
+the large (83,851), and the large build's router keeps +394.3 ps of setup slack at 400 MHz.
 
 Pseudo-channel scheduler
 ------------------------

@@ -10,7 +10,9 @@ confirm each case, and the RTL was fixed after them. Rows 33 to 36 come from a r
 small-build throughput change (the router window and idle row close) by a reviewer who had the
 requirements, the plan and the specification, before that RTL was written. Row 37 was found in the
 specification itself, when its Address mapping section was checked against the requirement that no
-host reaches another host's extent, with the RTL at hand. The last column names the
+host reaches another host's extent, with the RTL at hand. Row 38 comes from working the router's
+write wait, which was listed as a known issue, through a concrete case on the RTL, and the RTL was
+fixed after it. The last column names the
 test or run that covers the finding. Test names are those printed by ``make test`` unless a make target is named.
 
 .. list-table::
@@ -224,3 +226,8 @@ against the RTL of that time. The last column names what covers it now.
      - high
      - A REGION_CFG write that disables an enabled region raises the isolation hold from its setup phase, like an EXTENT or OWNER write, and every write is taken only in the access cycle with PREADY high. The region therefore stays enabled until every line in flight is in its PC queue, and no line in flight reads a disabled region's configuration. Mapped alone in the small build, hbc_regs_isolation grew from 6,061 to 6,106 cells and hbc_regs_regions from 4,399 to 4,404.
      - region_disable_rewrite (both builds). Run on the RTL before the fix, it failed in the small build on seeds 315, 1 and 2 with 6 or 7 WRs in region 2's slots and port 1's data overwritten. Also the register bench's region_fence and assertions a_disable_held, a_enable_not_held, a_disable_drained, a_fence_waits and a_region_fenced
+   * - 38
+     - Port 0 writes one line to PC 0 of the small build, whose queue a read stream keeps full, while port 1 and the migration engine stream writes to PC 8, the other PC of lane 0. PC 8 drains every 4 cycles and PC 0 every 8. The lane grant alternates between port 1 and the engine, and PC 0's credit always comes while the engine has the lane, so the read takes it. The write waited without bound (100,000 cycles in the router testbench) while the rest of the block ran, because a lane grant whose PC has no credit passes on with no allocation and the lane arbiter never counts the loss.
+     - high
+     - A write head that has let 32 credits of its PC go is urgent. A lane with an urgent head serves urgent heads only, the granted one keeps the lane until it is admitted, and an urgent head is not passed. The head is then admitted within the bound of the Stack router section of the architecture while the lane's credits and pool offers come back within its gaps. The rule costs 190 cells in the small build and 417 in the large.
+     - router_large_write_starve and router_small_write_starve (every phase of the two drains), router_large_random_bound and router_small_random_bound, assertions a_write_wait, a_urgent_reserve, a_urgent_flag and a_urgent_not_passed

@@ -447,6 +447,9 @@ line in flight is admitted to its PC queue only when all of the following hold:
   WR has been sent,
 * it has won the round-robin admission of that PC, which takes one line per cycle from the ports'
   read and write channels and the migration engine,
+* for a write line, it holds the write port of its lane. The write channels take the port in
+  round-robin order, except that a write that has seen room in its PC queue in 32 cycles without
+  being admitted is served ahead of every write that has not,
 * every earlier line of its own channel has been admitted, because each channel's lines pass the
   address map and stack router in order.
 

@@ -42,7 +42,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - Equivalent mutants are proved with the equivalence passes of Yosys and a SymbiYosys miter, not with eqy or mcy, which the requirements name.
      - eqy cut the register block into 8,549 partitions and needed about 36 minutes per proof on one core, so rows 33 and 34 could not be proved in CI with it. The passes that eqy itself builds on prove them in 64 to 95 s per build. Row 32 holds only in the block, so its miter assumes that every table entry's stack is below NUM_STACKS, which bound checker assertions check in simulation only (with PWDATA held from the setup to the access phase, as APB requires and ``a_pwdata_after_setup`` checks). The miter's lemmas name the map's stage registers, so a rename in the RTL breaks it until it is updated.
    * - Not every unit has a finished layout on the current RTL, so ``make pnr-report`` fails and release 1.0 is not declared.
-     - ``make pnr-report`` lists every layout of ``syn/pnr/units.txt`` and fails each one that is missing or misses a check. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout, and the register block's tables sub-block now has one. The register block's APB, regions and isolation sub-blocks were laid out before the region disable fence changed their RTL, so they are to be laid out again. Layout results stay in the build folder of the machine that made them, so on a new clone ``make pnr-report`` lists every layout as missing until ``make pnr-all`` has run. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The rebalancer's layout is on the RTL before the start check of review row 22, and the layouts of the ingress read path, the rebalancer and the data lane were made in another build folder that ``make pnr-report`` does not read. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window (83,434 cells large, 70,473 before) is to be laid out at the small build's 16 PCs (44,140 cells, 35,600 before), and the PC scheduler's layout was made before idle row close, so both are to be laid out again. A layout takes one to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
+     - ``make pnr-report`` lists every layout of ``syn/pnr/units.txt`` and fails each one that is missing or misses a check. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout, and the register block's tables sub-block now has one. The register block's APB, regions and isolation sub-blocks were laid out before the region disable fence changed their RTL, so they are to be laid out again. Layout results stay in the build folder of the machine that made them, so on a new clone ``make pnr-report`` lists every layout as missing until ``make pnr-all`` has run. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The rebalancer's layout is on the RTL before the start check of review row 22, and the layouts of the ingress read path, the rebalancer and the data lane were made in another build folder that ``make pnr-report`` does not read. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window and the urgent write rule (83,851 cells large, 70,473 before the window) is to be laid out at the small build's 16 PCs (44,330 cells, 35,600 before the window), and the PC scheduler's layout was made before idle row close, so both are to be laid out again. A layout takes one to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
    * - The gate-level run in Verilator is two-valued.
      - Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run.
    * - The migration map pipeline has no swap tail.
@@ -87,8 +87,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The PRE is the same on the bus. idle_close_refresh_hot keeps both readings until the next REFpb, so while the bit is set it does not check that the REFpb after a refresh PRE goes to that bank. refresh_round_robin checks it exactly with the bit clear. The scheduler bench's row rules also treat every PRE that is not a refresh command as a queue PRE, which they allow since an idle PRE closes only a row no queued request targets.
    * - Some idle-close assertions restate the RTL or hold only indirectly.
      - ``a_idle_field_on`` repeats the enable term. That an idle PRE never ends a refresh run is not asserted on the run itself, and follows from ``a_idle_no_refresh``, because the refresh slice has no idle-close input.
-   * - A write head in the router has no wait bound in cycles.
-     - The checker bounds it in lane allocations (``a_write_lane_wait``) and in cycles only while the head holds its lane grant (``a_write_pc_wait``). A lane grant whose channel loses its PC credit can pass on with no allocation. Read heads are bounded in cycles (``a_read_wait``). The conditions that the second entry target another PC and, for a write, another lane cannot change the choice, because such an entry could not request anyway, so a fault that drops them is not caught.
+   * - The router's write wait bound holds only while the PC credits and pool offers of the lane come back within 64 cycles.
+     - ``a_write_wait`` checks a write head against the bound of the architecture (3,700 cycles in the small build, 6,166 in the large) only if no PC of its lane kept a zero credit count and its lane's pool offer was not down for more than 64 cycles while it waited. A head that waits through a longer gap, such as the bring-up after reset or a PHY drop, is not checked. The checker prints the count of such heads per write channel. In the small build's router tests and perf_full it left 2 to 8 write heads per test unchecked, and it counted no urgent head, so the urgent rule runs only in the router testbench. The conditions that the second entry target another PC and, for a write, another lane cannot change the choice, because such an entry could not request anyway, so a fault that drops them is not caught.
    * - The router window tests separate the window from in-order service by a few percent.
      - Under a lasting overload of one PC a channel's long-run rate is fixed by its share of that PC, so router_hot_pc holds the PC full with writes and checks only the reads of other PCs against a bound from the window rule and a round-robin wait. In-order service missed it by a few percent (0.83 to 0.91 of the reference), and one port reached 0.92 of the reference against 0.99 for the other. router_hot_mig does not assert that a pass happened, which the cover points of the router checker show in ``make coverage`` only. The model handles EXTENT and OWNER writes that revoke, so router_hot_fence lets a port go idle before its granule comes back.
    * - Only a directed test makes the migration engine's copy read pass a blocked head in the router, and its check of the pass rests on a timing the ports do not show.

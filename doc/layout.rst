@@ -469,10 +469,10 @@ The other units have not reached a finished layout:
        detailed routing reached 10 GB and was ended by the kernel's memory limit in its second pass,
        with 3,356 violations left, while other runs shared the machine.
    * - ``hbc_stack_router``, ``hbc_drain``
-     - not started. With its window, ``syn/synth_unit.sh`` maps the stack router to 83,434 cells
-       in the large build and 44,140 in the small build, so the router would be laid out at the
-       small build's 16 PCs. The drain (38,075 cells) takes the 512-bit read data of every
-       lane of both stacks, 11,130 ports, so it needs the pin settings above.
+     - not started. With its window and the urgent write rule, ``syn/synth_unit.sh`` maps the
+       stack router to 83,851 cells in the large build and 44,330 in the small build, so the router
+       would be laid out at the small build's 16 PCs. The drain (38,075 cells) takes the 512-bit
+       read data of every lane of both stacks, 11,130 ports, so it needs the pin settings above.
 
 
 The register block maps to 71,048 cells in the large build and 56,797 in the small one, because

@@ -40,6 +40,10 @@ Benches
      - rebalancer in automatic mode, with a model of the migration engine at its ports
      - large, small
      - named tests in ``rebal_tb.cpp``
+   * - ``dv/router``
+     - one stack router, with models of the PC queues and write pools at its ports
+     - large, small
+     - named tests in ``router_tb.cpp``
    * - ``dv/top``
      - whole block, transaction-level model self-test
      - large, small
@@ -601,6 +605,40 @@ again after a drop, because the count stays at 0 while automatic mode is off.
 In the small build no visit has an output, so its visit timing is checked only as the absence of
 every staging write, start and report.
 
+Router wait bound
+-----------------
+
+The write wait bound of the Stack router section of the architecture is tested in ``dv/router``,
+where the bench plays the requesters, the PC queues and the write pools and so controls the cycle in
+which every credit returns. The bench keeps its own credit count per PC and measures the credit gap
+(longest run at zero) and the pool gap (longest run with no offer). It checks every write head
+against the bound for those gaps, every request admitted exactly once, and no request admitted
+ahead of an older one of its channel to the same PC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - test
+     - builds
+     - what it adds
+   * - write_starve
+     - large, small
+     - the case that starved a write before the urgent rule, at every phase of the two drains
+   * - random_drain
+     - large, small
+     - random traffic and drains with a 600-cycle stall, every request admitted after the sources stop
+   * - random_bound
+     - large, small
+     - the traffic of write_starve with noise and slipping drains, at least one urgent head
+
+On the RTL before the urgent rule, write_starve failed at phase 0 in both builds, and random_bound
+failed in the large build with a write head that waited 4,175 cycles against a bound of 1,525. A
+mutant that keeps the urgent count but feeds the lane arbiter its plain requests fails write_starve
+at phase 0 in both builds, on the bench's own check and on ``a_urgent_reserve``. With the test's
+wait limit raised to 5,000 cycles, the small build also fails ``a_write_wait``, whose bound is 3,700
+cycles there. Each of these runs was made on a copy outside the repository.
+
 Primitive checkers
 ------------------
 
@@ -777,8 +815,8 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in the ``*_cov.sv`` checkers of ``rtl/chk``,
-bound like the assertion checkers, the pass points of the router checker and the reachability
-points of the migration property checker.
+bound like the assertion checkers, the pass and urgent points of the router checker and the
+reachability points of the migration property checker.
 ``make coverage`` prints each with its hit count, summed over instances and over every bench, unit
 and top-level alike, so a point counts as hit if any bench reaches it. Points marked internal read
 signals inside the unit, and will move with the unit when its internals change.
@@ -918,6 +956,10 @@ signals inside the unit, and will move with the unit when its internals change.
      - a port's read, a port's write and the migration engine's copy read and copy write admitted
        from the second window entry ahead of a head that cannot request
      - internal (router window)
+   * - ``c_urgent_admitted``, ``c_urgent_checked``
+     - hbc_stack_router_chk
+     - an urgent write head admitted, and one admitted with the premise of the wait bound held
+     - internal (urgent flag)
 
 Results
 -------
@@ -942,6 +984,10 @@ cover point counts while its unit's reset is asserted.
    * - cover points hit
      - every one
      - 65 of 65
+
+The urgent points ``c_urgent_admitted`` and ``c_urgent_checked`` were added after that run. The
+router testbench alone, run with ``COVERAGE=1`` in a copy and read by ``make coverage``, hit each
+193 times, and hbc_stack_router reached 42 of 42 lines and 68 of 68 branches in it.
 
 Every design unit is at 100% except three.
 

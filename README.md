@@ -118,7 +118,7 @@ counted.
 | small build from X in Icarus, control outputs known after reset | every one | met (541,810 cells with 640 clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 541,810-cell netlist with its clock gates (1,307 cycles in 1.1 s, after a 16.2-minute, 4.1 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,973,786 (the ingress 98,994 per port, the PC scheduler 10,834 per PC in this flow's mapping, the stack router 83,434 per stack, the register block 70,213) | `make synth` |
-| full large build, worst setup slack of any unit at 400 MHz | 0 or more | +406.8 ps (stack router) | `make synth` |
+| full large build, worst setup slack of any unit at 400 MHz | 0 or more | +406.8 ps (stack router), before the router's urgent write rule, with which `bash syn/synth_unit.sh <folder> large hbc_stack_router` gives the router 83,851 cells and +394.3 ps | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since, with 136 more checks now | `bash .ci/run` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 70.1 minutes on 2026-12-20 at commit b8c497b (410 passed, 0 failed, 4 known failures run), of which make test 45.7 minutes, formal 331 s and mutants 876 s | `bash .ci/run` |
 
