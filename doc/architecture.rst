@@ -227,8 +227,8 @@ large) for every head whose gaps stayed within them. The router testbench (``dv/
 for the gaps it measures.
 
 In the small build's router tests of ``dv/top`` and ``dv/top_mig`` and its perf_full the checker
-counted no urgent head, so the rule does not act there, and the figures of perf_full above and in
-the known issues are unchanged. With ``syn/synth_unit.sh`` the rule maps to 190 more cells in the
+counted no urgent head, so the rule does not act there, and the small build's perf_full figures
+above and in the known issues are unchanged. With ``syn/synth_unit.sh`` the rule maps to 190 more cells in the
 small build (44,330) and 417 more in the large (83,851), and the large build's router keeps
 +394.3 ps of setup slack at 400 MHz.
 
