@@ -71,15 +71,16 @@ pnr:
 	@mkdir -p $(dir $(PNR_SOURCE))
 	@{ echo "commit $$(git rev-parse HEAD 2>/dev/null || echo unknown)"; \
 	   echo "build $(if $(BUILD),$(BUILD),large)"; \
-	   if [ -n "$$(git status --porcelain -- rtl syn/pnr 2>/dev/null)" ]; then echo "tree modified"; else echo "tree clean"; fi; \
+	   if [ -n "$$(git status --porcelain -- rtl syn/pnr ":!syn/pnr/records" 2>/dev/null)" ]; then echo "tree modified"; else echo "tree clean"; fi; \
 	 } > $(PNR_SOURCE)
 	$(PNR_FLOW) finish
+	python3 syn/pnr_record.py $(BUILD_DIR)/pnr $(UNIT) $(PNR_VARIANT)
 
 pnr-clean:
 	$(PNR_FLOW) clean_all
 
 pnr-report:
-	python3 syn/pnr_report.py $(BUILD_DIR)/pnr
+	python3 syn/pnr_report.py
 
 pnr-all:
 	mkdir -p $(BUILD_DIR)

@@ -34,12 +34,14 @@ Running
      - every layout of ``syn/pnr/units.txt`` one after another from a clean start, then
        ``make pnr-report``
    * - ``make pnr-report``
-     - one line per layout of ``syn/pnr/units.txt`` and per other run found, failing on any layout
-       or report that is missing and on any layout made from other RTL or constraints
+     - one line per layout of ``syn/pnr/units.txt`` and per other record found, failing on any
+       layout or report that is missing and on any layout made from other RTL or constraints
    * - ``make gate``
      - gate-level synthesis of the small build, its reset check in Icarus and one top-level test
 
-A layout writes to ``build/pnr/{logs,reports,results}/asap7/<unit>/<variant>``. ``NUM_CORES``
+A layout writes to ``build/pnr/{logs,reports,results}/asap7/<unit>/<variant>``. When it finishes,
+``make pnr`` copies its reports into ``syn/pnr/records/<unit>/<variant>`` (``syn/pnr_record.py``),
+and these records are committed, so the figures of a layout outlive the build folder. ``NUM_CORES``
 (default 4) sets the threads of every step. ``CORE_UTILIZATION`` (default 40) and
 ``PLACE_DENSITY`` (default 0.60) can be given per run.
 
@@ -61,20 +63,21 @@ none with it.
 
 A hook at the end of the flow (``syn/pnr/final_report.tcl``) writes the worst setup and hold slack
 of each corner and the count of unrouted signal nets to ``6_signoff.rpt``, and the five worst
-paths of each check and corner to ``6_corner_paths.rpt``. ``make pnr-report`` reads these with
-the flow's own metrics (``6_report.json`` and ``5_2_route.json``). A layout passes when both
+paths of each check and corner to ``6_corner_paths.rpt``. ``make pnr-report`` reads the record's
+copies of these with the flow's own metrics (``6_report.json`` and ``5_2_route.json``). A layout passes when both
 corners have no negative setup or hold slack, the router reports no DRC violation and no net is
 left unrouted. A run that has not reached its final report is listed as failed.
 
 A layout stays valid only while its unit's RTL and the constraints are those it was made from.
-``make pnr`` writes the commit it starts from to ``build/pnr/source/<unit>/<variant>.txt``, and
-``make pnr-report`` runs the flow's first synthesis step (``do-yosys-canonicalize``) on the RTL as
-it is, with the arguments of the unit's line in ``syn/pnr/units.txt``, into a scratch folder. The
-design it reads, without its source-line attributes, must equal the one the layout started from,
-and the layout's copy of the constraint file must equal ``syn/pnr/constraint.sdc``. Otherwise the
-layout is listed as stale and fails. Packages, parameters and every submodule are part of that
+``make pnr`` writes the commit it starts from to ``build/pnr/source/<unit>/<variant>.txt``, and the
+record keeps it with SHA-256 digests of the design the flow read (its canonicalized RTLIL without
+source-line attributes) and of the flow's copy of the constraint file. ``make pnr-report`` runs the
+flow's first synthesis step (``do-yosys-canonicalize``) on the RTL as it is, with the arguments of
+the unit's line in ``syn/pnr/units.txt``, into a scratch folder. The digest of the design it reads
+must equal the recorded one, and so must the digest of ``syn/pnr/constraint.sdc``. Otherwise the
+layout is listed as stale and fails. The digest does not depend on the folder of the clone. Packages, parameters and every submodule are part of that
 design, so a change anywhere in a unit's hierarchy is caught, and a change elsewhere in the RTL
-is not counted against it. A run that is not in ``syn/pnr/units.txt`` is listed and fails, since
+is not counted against it. A record that is not in ``syn/pnr/units.txt`` is listed and fails, since
 its arguments are not known. The step takes a few seconds per layout.
 
 Constraints

@@ -14,4 +14,4 @@ while read -r unit variant args; do
     echo "pnr-all: $unit/$variant failed, see build/pnr_${unit}_${variant}.log"
 done <"$root/syn/pnr/units.txt"
 
-python3 "$root/syn/pnr_report.py" "$root/build/pnr"
+python3 "$root/syn/pnr_report.py"

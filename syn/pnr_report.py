@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 
+import hashlib
 import json
 import os
 import re
@@ -55,14 +56,12 @@ def read_signoff(path):
     return {key: float(value) for key, value in slack.items()}, unrouted
 
 
-def unit_figures(work, unit, variant):
-    logs = work / "logs" / "asap7" / unit / variant
-    reports = work / "reports" / "asap7" / unit / variant
-    final_path = logs / "6_report.json"
-    route_path = logs / "5_2_route.json"
+def unit_figures(record):
+    final_path = record / "6_report.json"
+    route_path = record / "5_2_route.json"
     final = read_json(final_path)
     route = read_json(route_path)
-    slack, unrouted = read_signoff(reports / "6_signoff.rpt")
+    slack, unrouted = read_signoff(record / "6_signoff.rpt")
     return {
         "cells": metric(final, "finish__design__instance__count__stdcell", final_path),
         "macros": metric(final, "finish__design__instance__count__macros", final_path),
@@ -79,14 +78,28 @@ def canonical(path):
     return [line for line in path.read_text().splitlines() if not line.lstrip().startswith("attribute \\src ")]
 
 
-def source_state(work, root, scratch, unit, variant, args):
+def digest(lines):
+    return hashlib.sha256("\n".join(lines).encode()).hexdigest()
+
+
+def read_fields(path):
+    if not path.is_file():
+        raise MissingReport(f"missing {path}")
+    fields = {}
+    for line in path.read_text().splitlines():
+        if line.strip():
+            key, _, value = line.partition(" ")
+            fields[key] = value.strip()
+    return fields
+
+
+def source_state(record, root, scratch, unit, variant, args):
     # A layout is current when the flow reads the same design and constraints from the RTL as it is.
-    results = work / "results" / "asap7" / unit / variant
-    record = work / "source" / unit / f"{variant}.txt"
-    commit = "-"
-    if record.is_file():
-        fields = dict(line.split(None, 1) for line in record.read_text().splitlines() if line.strip())
-        commit = fields.get("commit", "-").strip()[:7]
+    commit = read_fields(record / "source.txt").get("commit", "-")[:7]
+    design = read_fields(record / "design.txt")
+    for key in ("rtlil", "sdc"):
+        if key not in design:
+            raise MissingReport(f"no {key} digest in {record / 'design.txt'}")
 
     flow = os.environ.get("FLOW_HOME")
     if not flow:
@@ -98,12 +111,9 @@ def source_state(work, root, scratch, unit, variant, args):
     if run.returncode != 0:
         raise MissingReport(f"the flow could not read the current RTL of {unit}/{variant}")
     current = scratch / "results" / "asap7" / unit / variant / "1_1_yosys_canonicalize.rtlil"
-    if canonical(results / "1_1_yosys_canonicalize.rtlil") != canonical(current):
+    if design["rtlil"] != digest(canonical(current)):
         raise MissingReport(f"stale, laid out at {commit} from RTL that has changed since")
-    sdc = results / "1_2_yosys.sdc"
-    if not sdc.is_file():
-        raise MissingReport(f"missing {sdc}")
-    if sdc.read_text() != (root / "syn" / "pnr" / "constraint.sdc").read_text():
+    if design["sdc"] != digest((root / "syn" / "pnr" / "constraint.sdc").read_text().splitlines()):
         raise MissingReport(f"stale, laid out at {commit} with constraints that have changed since")
     return commit
 
@@ -122,23 +132,24 @@ def listed_layouts(path):
 
 def main():
     root = Path(__file__).resolve().parent.parent
-    work = Path(sys.argv[1] if len(sys.argv) > 1 else "build/pnr")
+    records = Path(sys.argv[1]) if len(sys.argv) > 1 else root / "syn" / "pnr" / "records"
     units = Path(sys.argv[2] if len(sys.argv) > 2 else Path(__file__).parent / "pnr" / "units.txt")
     layouts = listed_layouts(units)
-    found = sorted((run.parent.name, run.name) for run in work.glob("logs/asap7/*/*"))
+    found = sorted((run.parent.name, run.name) for run in records.glob("*/*") if run.is_dir())
     listed = [(unit, variant) for unit, variant, _ in layouts]
     layouts += [(unit, variant, None) for unit, variant in found if (unit, variant) not in listed]
 
     def check(layout):
         unit, variant, args = layout
         if (unit, variant) not in found:
-            return f"FAIL no layout under {work}", None
+            return f"FAIL no layout recorded under {records}", None
+        record = records / unit / variant
         try:
-            figures = unit_figures(work, unit, variant)
+            figures = unit_figures(record)
             if args is None:
                 raise MissingReport("not in syn/pnr/units.txt, so not compared with the RTL")
             with tempfile.TemporaryDirectory() as scratch:
-                figures["commit"] = source_state(work, root, Path(scratch), unit, variant, args)
+                figures["commit"] = source_state(record, root, Path(scratch), unit, variant, args)
         except MissingReport as error:
             return f"FAIL {error}", None
         return None, figures
