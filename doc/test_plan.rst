@@ -509,6 +509,17 @@ tests hold the oldest request behind younger aged traffic:
      - refresh off. Each bank opened by a lone request, and groups of 4, 8 and 16 banks opened
        together, must be precharged within 20 cycles of the later of its first legal PRE cycle and
        the last column command. With the bit clear every bank must stay open with no PRE.
+   * - sched_row_group_refresh
+     - a request opens a row and issues, and up to four more requests to that row wait behind it
+       while a tick with a postponement limit of 1 forces a refresh. In three rounds, one of them
+       with writes among the waiting requests, every waiting request must issue after one ACT of
+       its row, and the bank must see exactly PREA, REFab and that ACT from the first column
+       command to the last.
+   * - sched_row_group_aged
+     - the same with refresh off and an age cap of 64, where an aged miss to another row of the
+       bank closes it after the first request. The waiting requests are queued more than half the
+       cap after the miss, so they age after it, and the bank must see exactly the miss's PRE and
+       ACT and then one PRE and one ACT of the waiting requests' row.
 
 Every REFab must come while some bank of the PC owes the postponement limit. The Refresh section
 says that a REFab follows when a bank reaches the limit, and not whether it may still follow once a
