@@ -955,15 +955,29 @@ Shared timing
 
 The activate history (four ages of 6 bits, banks of 4 and the marks), the column, write and read
 ages and their checks work as before, with the derived spacings. Two shared refresh timers hold
-tRFCpb and tRFCab, each a 10-bit down-counter and a 4-bit bank, plus one bit that marks timer 0 as
-holding a REFab.
+tRFCpb and tRFCab, each a 10-bit age and a 4-bit bank, plus one bit that marks timer 0 as holding a
+REFab. An age starts at two, like the other ages, counts up and saturates at 1,023. A timer is free
+once its age is at least tRFCpb and tRREFD, or tRFCab while it holds a REFab.
 
-* REFpb loads a free timer with refpb_hold and the bank. The bank is not row-ready while the
-  timer is above refpb_open, so it is held for tRFCpb only, even when tRREFD is longer.
-* REFpb needs a free timer and every busy timer at or below refpb_gap, which keeps tRREFD. The
-  timers use the same convention as the other counters, in which a wait is done at two.
-* REFab needs both timers free. It loads timer 0 with tRFCab and sets the REFab bit, which blocks
-  both buses until the timer is done.
+* REFpb starts a free timer and loads its bank. The bank is not row-ready while the age is below
+  tRFCpb, so it is held for tRFCpb only, even when tRREFD is longer.
+* REFpb needs a free timer and every timer at least tRREFD old, which keeps tRREFD.
+* REFab needs both timers free. It starts timer 0 and sets the REFab bit, which blocks both buses
+  until the age reaches tRFCab.
+
+The ages are compared with the spacings in force rather than loaded with them, so a timing write
+moves the end of a running spacing to the new value. After a lowering the spacing ends once the age
+reaches the new value, at once if it is already past, and after a raise it runs on to the new value.
+No spacing is therefore shorter than the smaller of the two, as the interface specification requires
+(Refused writes). The saturation at the largest tRFCpb and tRFCab keeps a timer that has stood idle
+free whatever is written, and a raise can bring back only a timer whose command lies within the new
+value. With the registers unchanged the timers behave exactly as down-counters loaded with
+max(tRFCpb, tRREFD) would.
+
+The free test is also made one cycle late, in one flop. A REFpb takes timer 0 if timer 0 was free
+in the cycle the REFpb was decided, and timer 1 otherwise. Testing timer 0 in the cycle of the
+REFpb would let a raise that lands in between make both timers look busy and send the REFpb to
+timer 1 while its bank is still inside tRFCpb.
 
 Two timers cap the REFpbs in flight at two. Pacing keeps the slice below that at the test values
 (tRFCpb of 64 against a pace of 48 cycles while hot). If registers are set so that pacing asks for
@@ -977,7 +991,7 @@ Derived values
 
 These values are the same for every PC. ``hbc_sched_derive`` computes them once from the timing
 registers, which are locked while any PHY is ready, and sends them registered
-(``hbc_sched_timing_t``). Every spacing other than the refresh timers is clamped to 6 bits.
+(``hbc_sched_timing_t``). Every spacing other than tRFCpb and tRFCab is clamped to 6 bits.
 
 .. list-table::
    :header-rows: 1
@@ -1012,18 +1026,12 @@ registers, which are locked while any PHY is ready, and sends them registered
    * - rtw
      - 6
      - tRTW
-   * - refpb_hold
-     - 10
-     - max(tRFCpb, tRREFD)
-   * - refpb_gap
-     - 10
-     - refpb_hold - tRREFD + 2, at most 1,023
-   * - refpb_open
-     - 10
-     - refpb_hold - tRFCpb + 2
-   * - rfcab
-     - 10
-     - tRFCab
+   * - rrefd
+     - 6
+     - tRREFD
+   * - rfcpb, rfcab
+     - 10 each
+     - tRFCpb, tRFCab
 
 The module also sends ``age_tick`` and ``recovered``. It sits once in ``hbc_top``, outside this
 budget, and its registers reset to all ones, so nothing can issue early in the first cycle after

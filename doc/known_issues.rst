@@ -73,10 +73,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - No formal harness reads them, so the proofs of the scheduler, ingress and migration do not assert the age matrix order, the FIFO order or the RAM port rule. The benches drive the temperature inputs on the clock, so ``hbc_sync_chk`` checks only the latency and the reset value, and a code that comes out as a mix of old and new bits is left to the rebalancer's agreement filter.
    * - The block does not check that the slots of a table are distinct or that regions do not overlap.
      - Two entries that name one slot, or two regions that share slots, make their lines share DRAM locations. The interface specification (Address mapping) gives the results as undefined, and only a migration's start check refuses a staging table whose entries share a slot.
-   * - A TIM_RREFD or TIM_RFCPB write while a refresh timer runs shortens the other register's spacing.
-     - sched_retime_rrefd and sched_retime_rfcpb fail on it on seeds 0 to 8 of both builds and are listed in ``dv/known_failures.txt``. Raising tRREFD above tRFCpb lets the refreshed bank take an ACT 4 to 19 cycles after its REFpb with tRFCpb at 20, and a TIM_RFCPB write lets the next REFpb come 22 to 56 cycles after the last with tRREFD at 60. The shared refresh timer is loaded with max(tRFCpb, tRREFD) at the REFpb and compared with limits derived from the registers in force (``doc/architecture.rst``, Shared timing), which a write moves under a running timer. sched_retime_mix leaves both registers out.
    * - Timing writes with commands in flight are checked at the spacings the tests aim at.
-     - Each sched_retime test writes its register just after a command that starts a spacing of it, and on seeds 0 to 8 of both builds at least 18 of 32 raises and 18 of 32 lowerings landed inside a running spacing in every passing test. The rule that a spacing starting from edge n + 2 takes the new value is exercised only where such a command comes soon after the PHY returns. A copy of the bench wrapper that gave the scheduler every timing value 3 cycles late was caught by the tRP, tRAS, tRC, tWR and tRTP tests in the small build, and passed those of tRCD, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tWTR_S, tWTR_L, tRTW and tRFCab and sched_retime_mix. Effects of one register's write on the spacings of the others are looked for by sched_retime_mix only. There a register can land no write in a run, and tRAS, tRC and tFAW landed at most 4 times each way on seeds 0 to 8 of both builds, because random starting values seldom let them hold a command.
+     - Each sched_retime test writes its register just after a command that starts a spacing of it, and on seeds 0 to 8 of both builds at least 18 of 32 raises and 18 of 32 lowerings landed inside a running spacing in every test. The rule that a spacing starting from edge n + 2 takes the new value is exercised only where such a command comes soon after the PHY returns. A copy of the bench wrapper that gave the scheduler every timing value 3 cycles late was caught by the tRP, tRAS, tRC, tWR and tRTP tests in the small build, and passed those of tRCD, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tWTR_S, tWTR_L, tRTW and tRFCab and sched_retime_mix. Effects of one register's write on the spacings of the others are looked for by sched_retime_mix only. There a register can land no write in a run. On seeds 0 to 8 of both builds tRAS, tRC and tFAW landed at most 4 times each way, because random starting values seldom let them hold a command, and tRFCpb and tRREFD at most 5 and 2 times.
    * - The small build's migration test moves 4 buckets, and its host bandwidth loss is close to its bound.
      - top_mig_small_rate_cap moves 4 buckets where the large build moves 6, because the spare entries of a one-stack table allow no more. Before the router window it lost W 0.090 beats per cycle against the 0.10 bound on its seed, and 0.002 to 0.074 on seeds 2 to 4 (not in the list). With the window it loses R 0.068 and W 0.052 on its seed.
    * - The PCs of a stack can issue their first REFpbs together after reset.

@@ -535,10 +535,10 @@ edge n + 1 as well.
        _wr, _rtp, _rfcpb, _rfcab, _rrefd
      - 64 writes of one register under traffic, raised and lowered in turn, each made just after a
        command that starts a spacing of that register. At least 12 raises and 12 lowerings must land.
-       sched_retime_rfcpb and sched_retime_rrefd fail and are listed in ``dv/known_failures.txt``.
    * - sched_retime_mix
-     - 300 writes of a register picked at random among the other 15, from random starting values,
-       under mixed traffic with a forced refresh at every tick. At least 60 writes must land.
+     - 300 writes of a register picked at random among all 17, from random starting values, under
+       mixed traffic with a postponement limit of 2, so that REFpbs and forced REFabs both come.
+       At least 60 writes must land.
 
 Rebalancer walk
 ---------------
@@ -945,9 +945,10 @@ cover point counts while its unit's reset is asserted.
 
 Every design unit is at 100% except three.
 
-* hbc_sched_derive (8 of 8 lines, 22 of 24 branches). The saturation of ``refpb_gap`` (tRFCpb at
-  least 1,022 cycles above tRREFD) and the zero age period (an age cap of 0 or 1) are never run,
-  because no test programs those values.
+* hbc_sched_derive (8 of 8 lines, 22 of 24 branches). The zero age period (an age cap of 0 or 1)
+  is never run, because no test programs it. The other missed branch, the saturation of
+  ``refpb_gap`` (tRFCpb at least 1,022 cycles above tRREFD), left the RTL after this run, when the
+  refresh timers became ages.
 * hbc_migrate (50 of 51 lines, 68 of 68 branches). The ``default`` arm of the phase case is never
   run.
 * hbc_rebalancer (30 of 31 lines, 57 of 58 branches). The ``default`` arm of its state case is

@@ -44,8 +44,8 @@ module hbc_pc_sched_timing
     return (age != '1) ? age + 1'b1 : age;
   endfunction
 
-  function automatic logic timer_done(input logic [RFC_W-1:0] count);
-    return (count[RFC_W-1:2] == '0) && !(count[1] && count[0]);
+  function automatic logic [RFC_W-1:0] timer_up(input logic [RFC_W-1:0] age);
+    return (age != '1) ? age + 1'b1 : age;
   endfunction
 
   // COMMAND DECODE
@@ -202,43 +202,53 @@ module hbc_pc_sched_timing
 
   // REFRESH TIMERS
   // Each REFpb takes a free timer for its bank, and REFab takes timer 0 with both free. A timer
-  // runs for the longer of tRFCpb and tRREFD, and its bank is free again once tRFCpb is over.
-  logic [NUM_TIMERS-1:0][ RFC_W-1:0] timer_count_q;
+  // holds the age of its command and is compared with the spacings in force, so a timing write
+  // ends a running spacing at the new value. An age saturates at 1,023, the largest tRFCpb and
+  // tRFCab, so a raise can only bring back a timer whose command lies within the new value.
+  // A REFpb takes timer 0 if it was free in the cycle the REFpb was decided. A raise that lands
+  // in between can make both timers look busy, and the free test of this cycle would then take
+  // timer 1 while its bank is still inside tRFCpb.
+  logic [NUM_TIMERS-1:0][ RFC_W-1:0] timer_age_q;
   logic [NUM_TIMERS-1:0][BANK_W-1:0] timer_bank_q;
   logic                              timer_refab_q;
   logic [NUM_TIMERS-1:0]             timer_free;
+  logic                              timer_first_free_q;  // timer 0 free a cycle ago
   logic [NUM_TIMERS-1:0]             timer_spaced;
   logic [NUM_TIMERS-1:0]             timer_bank_busy;
 
   always_comb begin
     for (int i = 0; i < NUM_TIMERS; i++) begin
-      timer_free[i] = timer_done(timer_count_q[i]);
-      timer_spaced[i] = timer_free[i] || (timer_count_q[i] <= sched_timing.refpb_gap);
-      timer_bank_busy[i] = !timer_free[i] && (timer_count_q[i] > sched_timing.refpb_open);
+      logic             refab_held;
+      logic [RFC_W-1:0] rfc_limit;
+      refab_held = (i == 0) && timer_refab_q;
+      rfc_limit = refab_held ? sched_timing.rfcab : sched_timing.rfcpb;
+      timer_bank_busy[i] = (timer_age_q[i] < rfc_limit);
+      timer_spaced[i] = refab_held || (timer_age_q[i] >= RFC_W'(sched_timing.rrefd));
+      timer_free[i] = timer_spaced[i] && !timer_bank_busy[i];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timer_count_q <= '0;
-      timer_bank_q  <= '0;
-      timer_refab_q <= 1'b0;
+      timer_age_q        <= '1;
+      timer_bank_q       <= '0;
+      timer_refab_q      <= 1'b0;
+      timer_first_free_q <= 1'b1;
     end else begin
+      timer_first_free_q <= timer_free[0];
       for (int i = 0; i < NUM_TIMERS; i++) begin
-        if (timer_count_q[i] != '0) begin
-          timer_count_q[i] <= timer_count_q[i] - 1'b1;
-        end
+        timer_age_q[i] <= timer_up(timer_age_q[i]);
       end
       if (row_refab) begin
-        timer_count_q[0] <= sched_timing.rfcab;
-        timer_refab_q    <= 1'b1;
-      end else if (row_refpb && timer_free[0]) begin
-        timer_count_q[0] <= sched_timing.refpb_hold;
-        timer_bank_q[0]  <= row_bank;
-        timer_refab_q    <= 1'b0;
+        timer_age_q[0] <= RFC_W'(2);
+        timer_refab_q  <= 1'b1;
+      end else if (row_refpb && timer_first_free_q) begin
+        timer_age_q[0]  <= RFC_W'(2);
+        timer_bank_q[0] <= row_bank;
+        timer_refab_q   <= 1'b0;
       end else if (row_refpb) begin
-        timer_count_q[1] <= sched_timing.refpb_hold;
-        timer_bank_q[1]  <= row_bank;
+        timer_age_q[1]  <= RFC_W'(2);
+        timer_bank_q[1] <= row_bank;
       end
     end
   end

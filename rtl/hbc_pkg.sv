@@ -197,9 +197,8 @@ package hbc_pkg;
     logic [SPACE_W-1:0] wtr_any_soon;
     logic [SPACE_W-1:0] rtw;
     logic [SPACE_W-1:0] rtw_soon;
-    logic [RFC_W-1:0]   refpb_hold;    // max(tRFCpb, tRREFD)
-    logic [RFC_W-1:0]   refpb_gap;     // refpb_hold - tRREFD + 2
-    logic [RFC_W-1:0]   refpb_open;    // refpb_hold - tRFCpb + 2, bank free again
+    logic [RFC_W-1:0]   rfcpb;
+    logic [SPACE_W-1:0] rrefd;
     logic [RFC_W-1:0]   rfcab;
   } hbc_sched_timing_t;
 

@@ -43,8 +43,6 @@ module hbc_sched_derive
   logic [SPACE_W-1:0] ccd_s;
   logic [SPACE_W-1:0] ccd_l;
   logic [SPACE_W-1:0] rtw;
-  logic [  RFC_W-1:0] refpb_hold;
-  logic [   RFC_W:0] refpb_gap_wide;
 
   assign rcd            = clamp(WIDE_W'(cfg_timing.rcd));
   assign rp             = clamp(WIDE_W'(cfg_timing.rp));
@@ -58,9 +56,6 @@ module hbc_sched_derive
   assign ccd_s          = clamp(WIDE_W'(cfg_timing.ccd_s));
   assign ccd_l          = clamp(WIDE_W'(cfg_timing.ccd_l));
   assign rtw            = clamp(WIDE_W'(cfg_timing.rtw));
-
-  assign refpb_hold     = (cfg_timing.rfcpb > RFC_W'(rrefd)) ? cfg_timing.rfcpb : RFC_W'(rrefd);
-  assign refpb_gap_wide = (RFC_W + 1)'(refpb_hold) - (RFC_W + 1)'(rrefd) + (RFC_W + 1)'(2);
 
   // REGISTERED SPACINGS
   // The reset value is the longest of every spacing, so nothing issues early in the first cycle.
@@ -93,9 +88,8 @@ module hbc_sched_derive
     derived.wtr_any_soon = less_two(larger(wtr_s, wtr_l));
     derived.rtw = rtw;
     derived.rtw_soon = less_two(rtw);
-    derived.refpb_hold = refpb_hold;
-    derived.refpb_gap = refpb_gap_wide[RFC_W] ? '1 : refpb_gap_wide[RFC_W-1:0];
-    derived.refpb_open = refpb_hold - cfg_timing.rfcpb + RFC_W'(2);
+    derived.rfcpb = cfg_timing.rfcpb;
+    derived.rrefd = rrefd;
     derived.rfcab = cfg_timing.rfcab;
   end
 

@@ -2233,16 +2233,14 @@ void retime_test(Env& env, Result& res, const std::vector<RetimeKind>& kinds, in
 }
 
 void test_retime_mix(Env& env, Result& res) {
-  // Every register but TIM_RFCPB and TIM_RREFD, in turn at random, under mixed traffic with a
-  // forced refresh at every tick.
-  std::vector<RetimeKind> kinds;
-  for (const RetimeKind& kind : retime_kinds()) {
-    if (kind.field != &HbmTiming::rfcpb && kind.field != &HbmTiming::rrefd) kinds.push_back(kind);
-  }
+  // Every register, in turn at random, under mixed traffic. A postponement limit of 2 leaves
+  // REFpbs to the idle banks after each tick, which the TIM_RFCPB and TIM_RREFD writes wait for,
+  // and forces a REFab for the banks still owing at the next tick, which the TIM_RFCAB writes
+  // wait for.
   env.trefi = 640;
-  env.sched.postpone_limit = 1;
+  env.sched.postpone_limit = 2;
   env.sched.pullin_limit = 1;
-  retime_test(env, res, kinds, kRetimeMixWrites, 0, kRetimeMixLanded);
+  retime_test(env, res, retime_kinds(), kRetimeMixWrites, 0, kRetimeMixLanded);
 }
 
 // A root and members of one row of a bank. The root issues, a later close of the bank comes from
