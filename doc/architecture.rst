@@ -766,10 +766,22 @@ buffering, as before (857 BUFx2 cells against 659).
      - 1,649
      - 774
      - +847.9
+   * - refresh timers as ages compared with the spacings in force
+     - 10,631
+     - +48
+     - 1,650
+     - 843
+     - +693.6
 
 With IDLE_CLOSE 0 every idle-close term is a constant and the flop count is that of the row
 before, yet the scheduler maps 289 cells larger. We read those cells as mapping variation of the
 kind noted above, so idle close costs between 220 and 509 cells.
+
+The refresh timer row adds the flop of the late free test, and the three derived refresh values
+become the register values. Its worst path starts at tRFCpb (``sched_timing`` bit 21, with the 20%
+input delay), which now reaches the bank readiness through the age compares, and ends at a row
+command register. Mapped alone the timing unit is 2,112 cells against 2,125 before, so the 48 more
+cells of the whole scheduler come from the mapping, mostly as fan-out buffers.
 
 The second lever also moves the enqueue a cycle later, so a request enters its queue one cycle
 after its enqueue handshake. The enqueue register counts as queued for the refresh slice and is

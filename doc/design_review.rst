@@ -76,12 +76,12 @@ test or run that covers the finding. Test names are those printed by ``make test
      - A scheduler with per-bank open-row registers and per-entry age counters comes to about 7,000 cells against 6,000.
      - high
      - An open bit per bank, a new entry's row hit inferred from queued hit entries, and one age counter for the oldest entry.
-     - ``make synth-pc``: 10,583 cells, target missed, listed as a known issue
+     - ``make synth-pc``: 10,631 cells, target missed, listed as a known issue
    * - 12
      - Stage 2 held the lane's cross-PC round-robin and its grant fan-out, about 2.75 ns against 2.5 ns.
      - high
      - The lane arbitrates on registered stage-1 candidate flags and returns a registered grant that stage 2 only ANDs in.
-     - ``make synth-pc``: +847.9 ps at the slow corner, and ``make synth`` +406.8 ps over every unit
+     - ``make synth-pc``: +693.6 ps at the slow corner, and ``make synth`` +406.8 ps over every unit
    * - 13
      - Under uniformly random reads the share that finds its bank refreshing equals the refresh duty (about 8% at the hot rate with HBM3-class tRFCpb), so at light load p99 rises by about 20% to 30%.
      - high
@@ -138,7 +138,7 @@ against the RTL of that time. The last column names what covers it now.
      - The scheduler area budget gave the per-bank state 960 cells. Sixteen 6-bit counters with their loads alone map to 934, so the line was about 260 cells low, and the whole structure came to about 7,800 cells against the 6,000 requirement.
      - high
      - The split was corrected. No structure that keeps every feature and resets all control state was found under 6,000, so the target is listed as missed.
-     - ``make synth-pc`` (10,583 cells)
+     - ``make synth-pc`` (10,631 cells)
    * - 21
      - A host holds RREADY low and sends 140 one-line reads. The interface text held AR until every line of the burst had a tracker entry, so it promised 128 AR handshakes. The port took 135, because three bursts wait in the AR FIFO and the decode register ahead of the tracker, and a line's entry is freed once its beats are in the four-beat R output queue.
      - low
@@ -158,7 +158,7 @@ against the RTL of that time. The last column names what covers it now.
      - The open-row and batch parts of the scheduler were budgeted at 850 cells. An independent recompute from prototypes of each part in this flow found about 1,310, because the enqueue open-row check and the ACT row compare cost 1.5 to 1.8 times their calibration sums in context, and found that the levers listed (binary bank compares, the enqueue registered a cycle later, a duplicated pick register) cannot bring the structure under 6,000 cells.
      - high
      - The budget section was corrected to the measured figures. The target stays listed as missed, with the queue, age matrix and selection as the part that holds it up.
-     - ``make synth-pc`` (10,583 cells)
+     - ``make synth-pc`` (10,631 cells)
    * - 25
      - The oldest entry is an aged miss of bank b and younger aged hits of b keep arriving. Stage 2 prefers a column command, so each time b is ready for a row command an aged hit takes the column bus, and in the next cycle b is masked by that command. With the age cap at 48 or less and refresh off the oldest entry never issues, and with refresh on it waits for the forced refresh.
      - high
@@ -218,7 +218,7 @@ against the RTL of that time. The last column names what covers it now.
      - The idle-close logic sits in all 64 scheduler instances of the large build, whose scheduler already misses its area target.
      - low
      - Counted in the scheduler's area, and the build parameter IDLE_CLOSE leaves it out. Both shipped builds keep it, because the register field is part of the interface.
-     - ``make synth-pc``: 10,583 cells with idle close, 10,363 with IDLE_CLOSE 0, against 10,074 before
+     - ``make synth-pc``: 10,583 cells with idle close, 10,363 with IDLE_CLOSE 0, against 10,074 before, all three on the RTL before the refresh timers became ages (10,631 with them)
    * - 37
      - Port 0's lines to region 0 wait in the map behind a full PC queue when software disables region 0 and at once writes its REGION_STACK_BASE and TABLE entries to point at region 2, which holds port 1's data. The disable completed in its first access cycle, so a line still in stage 3 took the new stack base in stage 4 and was written into region 2's slots. The specification left this to an extra EXTENT or OWNER write by software.
      - high

@@ -11,8 +11,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
 
    * - issue
      - reason
-   * - The PC scheduler with its refresh slice is 10,583 cells against the 6,000 target.
-     - Idle row close took it from 10,074 to 10,583 cells, and the build with IDLE_CLOSE 0, where every idle-close term is a constant, maps to 10,363, so the option costs between 220 and 509 cells and the rest is mapping variation that we could not explain (an equivalence check of that build against the RTL before the change did not finish). Before idle close, this was the fourth structure (14,727, then 11,641, then 8,937, then 10,211, 10,271 after the aged PRE was freed from the bank-group ACT spacings, and 10,074 after tRCD was ended by the newest ACT of each bank, a change that mapped 64 cells larger in the timing unit alone, so the drop is mapping variation). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,125 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. ``doc/architecture.rst`` has the budget with each part measured.
+   * - The PC scheduler with its refresh slice is 10,631 cells against the 6,000 target (``make synth-pc``).
+     - The refresh timers counting up as ages took it from 10,583 to 10,631 cells. Idle row close took it from 10,074 to 10,583 cells, and the build with IDLE_CLOSE 0, where every idle-close term is a constant, maps to 10,363, so the option costs between 220 and 509 cells and the rest is mapping variation that we could not explain (an equivalence check of that build against the RTL before the change did not finish). Before idle close, this was the fourth structure (14,727, then 11,641, then 8,937, then 10,211, 10,271 after the aged PRE was freed from the bank-group ACT spacings, and 10,074 after tRCD was ended by the newest ACT of each bank, a change that mapped 64 cells larger in the timing unit alone, so the drop is mapping variation). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,112 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. ``doc/architecture.rst`` has the budget with each part measured.
    * - p99 read latency with hot refresh at partial load is 27% above refresh off at half load, 34% at 0.4 load and 16% at 0.7 load in the large build, and 17% at 0.4 load in the small build, against the 15% target.
      - This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in ``dv/known_failures.txt``. In the small build perf_half_p99 passes (112 against 99 cycles, +13.1%) and the 0.7 point of refresh_spread_p99 passes (+5.8%). Its 0.4 point is 17.0% above on the listed seed, which passed before the router window (+13.3%), but on seeds 1 to 9 it was 15.6% to 20.7% before the window and 10.9% to 19.3% with it, so small.refresh_spread_p99 is listed too. The p99 pairs run with open page. Idle row close lowers p99 with refresh off more than with refresh on (small build: perf_half_p99 +19.5% and refresh_spread_p99 +31.2% and +18.1% with it on), so it does not help this target.
    * - The small build sustains R 0.735 and 0.741 and W 0.367 and 0.370 beats per cycle on its two ports at full load with hot refresh and idle row close on, against the 0.9 and 0.45 target.

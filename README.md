@@ -100,8 +100,8 @@ counted.
 | p99 read latency at 0.4 and 0.7 load, hot against off, open page | no more than 15% above | 98 against 73 cycles (+34.2%) at 0.4 load and 104 against 90 (+15.6%) at 0.7 load, both missed, listed; small build 103 against 88 (+17.0%, missed, listed) and 147 against 139 (+5.8%) | `make test` (refresh_spread_p99, both builds) |
 | copy rate of one migration at the reset rate cap, open page | 10% of one port or less | 0.0867 lines per cycle idle, 0.0401 under full host load; small build, four buckets within its one stack, 0.0847 idle and 0.0277 under load | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
 | host bandwidth lost while that migration runs | 10% of one port or less | R 0.009 and W 0.004 beats per cycle summed over the four ports (0.2% each); small build R 0.068 (5.8%) and W 0.052 (5.5%) summed over its two ports | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
-| PC scheduler with refresh slice, cells | under 6,000 | 10,583 with idle row close built in, 10,363 without it (missed, listed) | `make synth-pc` |
-| PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +847.9 ps | `make synth-pc` |
+| PC scheduler with refresh slice, cells | under 6,000 | 10,631 with idle row close built in (missed, listed), against 10,583 before the refresh timers counted up, when the build without idle close was 10,363 | `make synth-pc` |
+| PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +693.6 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 568 of 570 line points (99.6%), 761 of 764 branch points (99.6%) | `make coverage` |
 | cover points hit, none counted in reset | every one | 65 of 65 in the test plan, from the data of the CI run below | `make coverage` |
 | formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 331 s on 2 cores in the CI run below | `make formal` |
@@ -135,7 +135,7 @@ four ingress isolation busy flags into the register block. The perf and migratio
 Every missed target, listed failing test and open weakness is given with its reason in
 `doc/known_issues.rst`. The missed targets are these:
 
-- the PC scheduler with its refresh slice is 10,583 cells against 6,000 (`make synth-pc`),
+- the PC scheduler with its refresh slice is 10,631 cells against 6,000 (`make synth-pc`),
 - p99 read latency with hot refresh at partial load in the large build is 27% above refresh off at
   half load, 34% at 0.4 load and 16% at 0.7 load, and 17% at 0.4 load in the small build, against
   15% (`make test`),
