@@ -983,13 +983,12 @@ reaches the new value, at once if it is already past, and after a raise it runs 
 No spacing is therefore shorter than the smaller of the two, as the interface specification requires
 (Refused writes). The saturation at the largest tRFCpb and tRFCab keeps a timer that has stood idle
 free whatever is written, and a raise can bring back only a timer whose command lies within the new
-value. With the registers unchanged the timers behave exactly as down-counters loaded with
-max(tRFCpb, tRREFD) would.
+value.
 
 The free test is also made one cycle late, in one flop. A REFpb takes timer 0 if timer 0 was free
 in the cycle the REFpb was decided, and timer 1 otherwise. Testing timer 0 in the cycle of the
 REFpb would let a raise that lands in between make both timers look busy and send the REFpb to
-timer 1 while its bank is still inside tRFCpb.
+timer 1 while its bank is still inside tRFCpb. ``sched_retime_refpb_timer`` aims at this case.
 
 Two timers cap the REFpbs in flight at two. Pacing keeps the slice below that at the test values
 (tRFCpb of 64 against a pace of 48 cycles while hot). If registers are set so that pacing asks for

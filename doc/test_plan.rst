@@ -539,6 +539,11 @@ edge n + 1 as well.
      - 300 writes of a register picked at random among all 17, from random starting values, under
        mixed traffic with a postponement limit of 2, so that REFpbs and forced REFabs both come.
        At least 60 writes must land.
+   * - sched_retime_refpb_timer
+     - TIM_RFCPB raised from 60 to 90 while two REFpbs hold both refresh timers, with phy_ready
+       high at edge n + 1, so that the next REFpb is decided with the old value and goes out as the
+       new one takes effect. In each of 12 rounds the ACT to the younger REFpb's bank must wait the
+       old 60 cycles.
 
 Rebalancer walk
 ---------------

@@ -2243,6 +2243,103 @@ void test_retime_mix(Env& env, Result& res) {
   retime_test(env, res, retime_kinds(), kRetimeMixWrites, 0, kRetimeMixLanded);
 }
 
+void test_retime_refpb_timer(Env& env, Result& res) {
+  // TIM_RFCPB raised while two REFpbs hold the two refresh timers and the older one has just
+  // passed its old tRFCpb. The PHY is down from before that point to the write and comes back with
+  // it, so the next REFpb is decided with the old value and goes out as the new value takes effect.
+  // A miss queued to the bank of the younger REFpb must still wait the old tRFCpb after it. Six
+  // ticks at the start make every bank owe several refreshes, so each REFpb needs one pace credit.
+  bool phy = true;
+  int ticks_left = 6;
+  env.phy_fn = [&](uint64_t) { return phy; };
+  env.direct_tick_fn = [&](uint64_t n) {
+    if (ticks_left == 0 || !phy || env.recovering() || n % 100 != 0) return false;
+    ticks_left--;
+    return true;
+  };
+  HbmTiming& t = env.timing;
+  const int low = 60;
+  const int high = 90;
+  t.rfcpb = low;
+  t.rrefd = 4;
+  t.rfcab = 40;
+  env.trefi = 64;
+  env.sched.postpone_limit = 8;
+  env.sched.pullin_limit = 1;
+  env.start();
+  if (!env.wait_recovered()) return;
+  if (!env.run_until([&] { return ticks_left == 0; }, 2000, "the ticks")) return;
+
+  std::vector<std::pair<int64_t, int>> refpbs;  // cycle and bank
+  int64_t act_cycle = -1;
+  int watch_bank = -1;
+  env.hook = [&](Env& e) {
+    if (e.out_row.valid && e.out_row.op == HBM_ROW_REFPB) refpbs.push_back({int64_t(e.cycle), e.out_row.bank});
+    if (e.out_row.valid && e.out_row.op == HBM_ROW_ACT && e.out_row.bank == watch_bank && act_cycle < 0)
+      act_cycle = int64_t(e.cycle);
+  };
+  auto reach = [&](int64_t when, const std::string& what) {
+    return env.run_until([&] { return int64_t(env.cycle) >= when; }, 1000, what);
+  };
+
+  int rounds = 0;
+  int aimed = 0;
+  int shortest = INT32_MAX;
+  for (int round = 0; round < 12 && !env.failed; round++) {
+    const std::string name = " of round " + std::to_string(round);
+
+    // OLDER REFPB, THEN THE YOUNGER ONE AFTER A PHY DROP
+    refpbs.clear();
+    if (!env.run_until([&] { return !refpbs.empty(); }, 2000, "the older REFpb" + name)) return;
+    const int64_t older = refpbs[0].first;
+    phy = false;
+    if (!reach(older + 25, "the end of the first drop" + name)) return;
+    phy = true;
+    if (!env.run_until([&] { return refpbs.size() >= 2; }, 500, "the younger REFpb" + name)) return;
+    const int64_t younger = refpbs[1].first;
+    watch_bank = refpbs[1].second;
+    act_cycle = -1;
+    env.push(false, watch_bank, 700 + round, round);
+
+    // PHY DOWN ACROSS THE END OF THE OLDER TRFCPB, UP WITH THE RAISE
+    if (!reach(younger + 10, "the second drop" + name)) return;
+    phy = false;
+    const int64_t write = older + low + 17 + round % 3;
+    if (!reach(write, "the write" + name)) return;
+    t.rfcpb = high;
+    env.reprogram();
+    phy = true;
+    if (!env.run_until([&] { return act_cycle >= 0; }, 2000, "the ACT" + name)) return;
+    const int spacing = int(act_cycle - younger);
+    if (spacing < low) {
+      env.fail("round " + std::to_string(round) + ": ACT to bank " + std::to_string(watch_bank) + " " +
+               std::to_string(spacing) + " cycles after its REFpb, below the old tRFCpb of " + std::to_string(low));
+      return;
+    }
+    shortest = std::min(shortest, spacing);
+    if (refpbs.size() >= 3 && refpbs[2].first == write + 1 && write + 1 < younger + low) aimed++;
+    rounds++;
+
+    // LOWER AGAIN WITH NOTHING IN FLIGHT
+    watch_bank = -1;
+    if (!env.drain()) return;
+    phy = false;
+    env.run(2);
+    t.rfcpb = low;
+    env.reprogram();
+    env.run(3);
+    phy = true;
+  }
+  env.hook = nullptr;
+  if (!env.drain()) return;
+  if (aimed < rounds / 2)
+    env.fail("only " + std::to_string(aimed) + " of " + std::to_string(rounds) +
+             " rounds had the next REFpb in the first cycle after the write");
+  res.info = std::to_string(rounds) + " rounds, " + std::to_string(aimed) +
+             " with the next REFpb in the first cycle after the write, shortest REFpb to ACT " +
+             std::to_string(shortest) + " cycles";
+}
+
 // A root and members of one row of a bank. The root issues, a later close of the bank comes from
 // the age cap or a forced refresh, and then the members must take one ACT of their row. From the
 // root's column command to the last member's, the bank must see exactly the expected row commands.
@@ -3219,6 +3316,7 @@ int main(int argc, char** argv) {
                      }});
   }
   tests.push_back({"sched_retime_mix", test_retime_mix});
+  tests.push_back({"sched_retime_refpb_timer", test_retime_refpb_timer});
 
   int passed = 0;
   int failed = 0;
