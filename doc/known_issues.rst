@@ -74,7 +74,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - The block does not check that the slots of a table are distinct or that regions do not overlap.
      - Two entries that name one slot, or two regions that share slots, make their lines share DRAM locations. The interface specification (Address mapping) gives the results as undefined, and only a migration's start check refuses a staging table whose entries share a slot.
    * - Timing writes with commands in flight are checked at the spacings the tests aim at.
-     - Each sched_retime test writes its register just after a command that starts a spacing of it, and on seeds 0 to 8 of both builds at least 18 of 32 raises and 18 of 32 lowerings landed inside a running spacing in every test. The rule that a spacing starting from edge n + 2 takes the new value is exercised only where such a command comes soon after the PHY returns. A copy of the bench wrapper that gave the scheduler every timing value 3 cycles late was caught by the tRP, tRAS, tRC, tWR and tRTP tests in the small build, and passed those of tRCD, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tWTR_S, tWTR_L, tRTW, tRFCpb, tRFCab and tRREFD and sched_retime_mix. Effects of one register's write on the spacings of the others are looked for by sched_retime_mix only. There a register can land no write in a run. On seeds 0 to 8 of both builds tRAS, tRC and tFAW landed at most 4 times each way, because random starting values seldom let them hold a command, and tRFCpb and tRREFD at most 5 and 2 times.
+     - Each sched_retime_<register> test writes its register just after a command that starts a spacing of it, and on seeds 0 to 8 of both builds at least 18 of 32 raises and 18 of 32 lowerings landed inside a running spacing in every one of them. The rule that a spacing starting from edge n + 2 takes the new value is exercised only where such a command comes soon after the PHY returns. A copy of the bench wrapper that gave the scheduler every timing value 3 cycles late was caught by the tRP, tRAS, tRC, tWR and tRTP tests in the small build, and passed those of tRCD, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tWTR_S, tWTR_L, tRTW, tRFCpb, tRFCab and tRREFD and sched_retime_mix. Effects of one register's write on the spacings of the others are looked for by sched_retime_mix only. There a register can land no write in a run. On seeds 0 to 8 of both builds tRAS, tRC and tFAW landed at most 4 times each way, because random starting values seldom let them hold a command, and tRFCpb and tRREFD at most 5 and 2 times.
    * - The small build's migration test moves 4 buckets, and its host bandwidth loss is close to its bound.
      - top_mig_small_rate_cap moves 4 buckets where the large build moves 6, because the spare entries of a one-stack table allow no more. Before the router window it lost W 0.090 beats per cycle against the 0.10 bound on its seed, and 0.002 to 0.074 on seeds 2 to 4 (not in the list). With the window it loses R 0.068 and W 0.052 on its seed.
    * - The PCs of a stack can issue their first REFpbs together after reset.
