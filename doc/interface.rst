@@ -433,11 +433,13 @@ of a disabled one, and every other region or TABLE write, completes in its first
 
 The fence waits only for lines already past an ingress exit. It never waits for a host: AW, W or AR
 that has not arrived, and R or B backpressure, do not hold PREADY. A line in flight needs only room
-in its PC queue and, if its line is being copied by a migration, the end of that copy.
+in its PC queue, for a write line a free line in the write pool of its lane, and, if its line is
+being copied by a migration, the end of that copy.
 
 * A write made while no line is in flight completes in its first access cycle.
-* A write made while every line in flight goes to a different PC with an empty queue, and no
-  migration runs, completes by its 8th access cycle.
+* A write made while every line in flight goes to a different PC with an empty queue, every write
+  line among them finds a free line in the write pool of its lane, and no migration runs, completes
+  by its 8th access cycle.
 
 Under load there is no bound in cycles, and PREADY can be held well past the 8th access cycle. A
 line in flight is admitted to its PC queue only when all of the following hold:
