@@ -208,12 +208,16 @@ read takes it. The write was not admitted in 100,000 cycles while the other chan
 
 We therefore let a write head count the cycles in which its PC has a credit and it is not admitted.
 After 32 of them the head is urgent. While a lane has an urgent head, the lane arbiter sees only the
-urgent heads, and the one it grants keeps the lane until it is admitted, also in cycles in which its
-PC has no credit. An urgent head is not passed by its second entry. Nothing else then takes the
+urgent heads, and the one it grants keeps the grant also in cycles in which its PC has no credit.
+The lane arbiter's priority moves only when a pool entry is taken, so before the holder is admitted
+the grant can pass only to an urgent head above the last winner, and each other write channel
+takes it at most once. An urgent head is not passed by its second entry. Nothing else then takes the
 lane's pool entries, so the pool offer stays up once it is up, and the head asks its PC in every
 cycle with a credit, where round robin lets at most one request of each read channel go first. A PC
-with no credit at all makes no head urgent, because the count stops with the credits, so a PHY stall
-or the bring-up reserves no lane. With N_W write channels and N_C channels per router, a write head
+with no credit at all makes no head urgent, because the count stops with the credits. A PC whose
+queue still has room keeps its credits while its lane's pool is full, though, so in the large build,
+where the 16 pool lines of a lane are fewer than its four queues hold, a write head can become
+urgent during a PHY stall or the bring-up (known issues). With N_W write channels and N_C channels per router, a write head
 is admitted within W cycles as long as no PC of its lane keeps a zero credit count for more than G
 cycles and the lane's pool offer is never down for more than P cycles::
 

@@ -229,5 +229,5 @@ against the RTL of that time. The last column names what covers it now.
    * - 38
      - Port 0 writes one line to PC 0 of the small build, whose queue a read stream keeps full, while port 1 and the migration engine stream writes to PC 8, the other PC of lane 0. PC 8 drains every 4 cycles and PC 0 every 8. The lane grant alternates between port 1 and the engine, and PC 0's credit always comes while the engine has the lane, so the read takes it. The write waited without bound (100,000 cycles in the router testbench) while the rest of the block ran, because a lane grant whose PC has no credit passes on with no allocation and the lane arbiter never counts the loss.
      - high
-     - A write head that has let 32 credits of its PC go is urgent. A lane with an urgent head serves urgent heads only, the granted one keeps the lane until it is admitted, and an urgent head is not passed. The head is then admitted within the bound of the Stack router section of the architecture while the lane's credits and pool offers come back within its gaps. The rule costs 190 cells in the small build and 417 in the large.
+     - A write head that has let 32 credits of its PC go is urgent. A lane with an urgent head serves urgent heads only, the granted one keeps the grant through cycles without a credit, and an urgent head is not passed. The head is then admitted within the bound of the Stack router section of the architecture while the lane's credits and pool offers come back within its gaps. The rule costs 190 cells in the small build and 417 in the large.
      - router_large_write_starve and router_small_write_starve (every phase of the two drains). Run on the RTL before the fix, both failed at phase 0. Also router_large_random_bound and router_small_random_bound and assertions a_write_wait, a_urgent_reserve, a_urgent_flag and a_urgent_not_passed

@@ -160,8 +160,8 @@ module hbc_stack_router
 
       // MISSED CREDITS
       // The head counts the cycles in which its PC has a credit and it is not admitted. The count
-      // stops at URGENT_MISSES, whose bit marks the head urgent. A PC that holds no credit for a
-      // long time (a PHY stall) makes no head urgent, because no other channel can use it either.
+      // stops at URGENT_MISSES, whose bit marks the head urgent. A PC with no credit makes no head
+      // urgent, but one with credits behind a full pool does, as in a PHY stall of the large build.
       assign missed_clear = pop_head[c] || !valid[0];
       assign missed_en = missed_clear || (head_credit && !write_urgent[W]);
       assign write_urgent[W] = missed_q[MISS_W-1];
