@@ -300,10 +300,13 @@ module hbc_ingress_rd
   end
 
   // R SELECTION
-  // Ready entries are scanned upward from just past the youngest entry and
-  // wrap around, so older entries win. An entry the allocator skipped on an
-  // earlier pass keeps its slot and can lose to a younger one.
+  // The scan starts at the last winner, which keeps it until its last beat, so
+  // a ready entry is never passed. An entry that lands after the scan went by
+  // waits for the round, even behind younger entries.
   logic [   ENTRIES-1:0] ready_vec;
+  logic [   ENTRIES-1:0] sel_above;  // scan start and the entries above it
+  logic [     TAG_W-1:0] s2_idx_q;  // last winner
+  logic                  s2_end_q;  // last pick was the final beat of its entry
   logic [   ENTRIES-1:0] sel_onehot;
   logic [   ENTRIES-1:0] sel_span;
   logic [   ENTRIES-1:0] free_onehot;
@@ -334,8 +337,14 @@ module hbc_ingress_rd
     end
   end
 
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      sel_above[e] = (TAG_W'(e) > s2_idx_q) || (TAG_W'(e) == s2_idx_q && !s2_end_q);
+    end
+  end
+
   assign ready_vec  = valid_q & landed_q & (head_q | succ_now) & ~rerr_q & ~gone_q;
-  assign sel_span   = first_span(ready_vec, alloc_above_q);
+  assign sel_span   = first_span(ready_vec, sel_above);
   assign sel_onehot = (r_credit_q != '0) ? (sel_span & ~(sel_span << 1)) : '0;
   assign sel_fire   = (sel_onehot != '0);
   assign sel_idx    = encode(sel_onehot);
@@ -538,7 +547,6 @@ module hbc_ingress_rd
 
   // REORDER RAM AND R PIPELINE
   logic                  s2_valid_q;
-  logic [     TAG_W-1:0] s2_idx_q;
   logic [      ID_W-1:0] s2_id_q;
   logic [           1:0] s2_resp_q;
   logic                  s2_last_q;
@@ -569,6 +577,7 @@ module hbc_ingress_rd
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
       s2_idx_q   <= '0;
+      s2_end_q   <= 1'b1;
       s2_id_q    <= '0;
       s2_resp_q  <= '0;
       s2_last_q  <= 1'b0;
@@ -580,6 +589,7 @@ module hbc_ingress_rd
       s2_valid_q <= sel_fire;
       if (sel_fire) begin
         s2_idx_q  <= sel_idx;
+        s2_end_q  <= sel_end;
         s2_id_q   <= sel_id;
         s2_resp_q <= sel_resp;
         s2_last_q <= sel_last;
