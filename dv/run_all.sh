@@ -18,6 +18,7 @@ coverage_dir=$PWD/build/coverage/data
 benches=(
   "sched:make -s -C dv/sched test"
   "regs:make -s -C dv/regs run"
+  "ingress_rd:make -s -C dv/ingress_rd run"
   "mig:make -s -C dv/mig run"
   "thermal:make -s -C dv/thermal run"
   "rebal:make -s -C dv/rebal run"
