@@ -80,8 +80,20 @@ without touching memory.
 The read tracker has 128 entries, one per outstanding line. Its index is the tag that travels with
 the line and the slot address in a 128 x 512 reorder RAM. Every outstanding read owns its slot, so
 returning data is always accepted and R backpressure stays inside the port. Same-ID reads are linked
-in arrival order, and each cycle the oldest entry whose data has landed and whose same-ID
-predecessors have gone is sent.
+in arrival order. An entry is ready once its data has landed and its same-ID predecessors have gone,
+and each cycle one ready entry can send a beat.
+
+The R pick scans the ready entries upward from the last winner and wraps around. The winner keeps
+the pick until its last beat, so a segment's beats leave together, and the scan then starts just
+past it. The scan start moves only to a winner, so it never passes a ready entry, and a ready entry
+waits for at most one segment of each of the other 127 entries. A burst answered with an error at
+decode keeps all of its up to 256 beats in one entry, so the wait is at most 127 x 256 beats plus
+the four already picked into the R pipeline and queue, which is the bound of Responses and order in
+the interface specification. A segment of a legal burst that reaches memory has at most 64 beats.
+The tracker checker asserts both the segment and the beat bound. The cost is that an entry whose
+data lands after the scan has gone by waits for the round, also behind younger entries. With
+full-line reads a round is one beat per ready entry, and the p99 figures of the small build moved
+by one or two cycles.
 
 B is sent in AW order once every line of the burst has been admitted to a PC queue, because from
 there on the PC queue keeps same-line order. A line that the map rejects comes back as an error
@@ -89,9 +101,7 @@ completion, so every line completes.
 
 As built, the port accepts four W beats ahead of their AW and keeps 64 write bursts between AW and B.
 A line request reaches the map three cycles after its address handshake, and R leaves four cycles
-after the line's data lands. The R pick rotates from just past the youngest entry, which is close
-to oldest first but not exact (an old entry that the allocator skipped can lose to a younger one).
-Protocol errors are checked before isolation, so SLVERR wins over DECERR.
+after the line's data lands. Protocol errors are checked before isolation, so SLVERR wins over DECERR.
 
 Address map
 -----------

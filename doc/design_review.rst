@@ -10,7 +10,8 @@ confirm each case, and the RTL was fixed after them. Rows 33 to 36 come from a r
 small-build throughput change (the router window and idle row close) by a reviewer who had the
 requirements, the plan and the specification, before that RTL was written. Row 37 was found in the
 specification itself, when its Address mapping section was checked against the requirement that no
-host reaches another host's extent, with the RTL at hand. The last column names the
+host reaches another host's extent, with the RTL at hand. Row 39 comes from an analysis of the read
+tracker's R pick, made with the RTL and the tracker bench at hand. The last column names the
 test or run that covers the finding. Test names are those printed by ``make test`` unless a make target is named.
 
 .. list-table::
@@ -224,3 +225,8 @@ against the RTL of that time. The last column names what covers it now.
      - high
      - A REGION_CFG write that disables an enabled region raises the isolation hold from its setup phase, like an EXTENT or OWNER write, and every write is taken only in the access cycle with PREADY high. The region therefore stays enabled until every line in flight is in its PC queue, and no line in flight reads a disabled region's configuration. Mapped alone in the small build, hbc_regs_isolation grew from 6,061 to 6,106 cells and hbc_regs_regions from 4,399 to 4,404.
      - region_disable_rewrite (both builds). Run on the RTL before the fix, it failed in the small build on seeds 315, 1 and 2 with 6 or 7 WRs in region 2's slots and port 1's data overwritten. Also the register bench's region_fence and assertions a_disable_held, a_enable_not_held, a_disable_drained, a_fence_waits and a_region_fenced
+   * - 39
+     - The R pick scanned from just past the youngest allocation, and the allocator skips occupied slots, so it can pass an entry that is ready and waiting, such as a run of ready segments in front of the only free slot. The entry then waits behind everything allocated since, and it can be passed again on a later lap. The bound we could show was 128 x 127 / 2 segments (2,080,768 beats), because the slot that each pass lands in stays occupied until the entry is sent. In the tracker bench with a periodic RREADY, one entry waited through more than 127 other segments by cycle 623.
+     - medium
+     - The pick scans from the last winner, which keeps it until its last beat, so the scan start never passes a ready entry. A ready entry waits for at most 127 segments and 32,516 R handshakes, and a segment's beats are no longer split by another segment, which the interface specification now states. An entry whose data lands after the scan has gone by still waits behind younger entries, for at most one round (known issues).
+     - ingress_rd bench (both builds). With the old pick full_lines and narrow_mix failed the segment rule and rready_periodic stopped on the 127-segment assertion, and with that assertion off every test of the bench failed the segment rule. Also the assertions pick_wait_runs and pick_wait_beats, cover point cov_pick_past_older, formal_ingress_rd_order and formal_ingress_rd_free

@@ -178,8 +178,15 @@ Responses and order
 
 * B responses are returned in AW order, across all IDs. A write burst's B is sent once every line of
   the burst has been admitted to its PC queue or has been rejected.
-* R bursts of one ID are returned in AR order. Beats of one burst are returned in order. Bursts of
-  different IDs may interleave at beat granularity.
+* R bursts of one ID are returned in AR order. Beats of one burst are returned in order.
+* Bursts of different IDs need not be returned in AR order, and they interleave only between
+  line segments. Once the first beat of a segment has been sent, every R beat up to its last beat
+  belongs to that segment. A burst answered SLVERR or DECERR at decode is one segment for this rule.
+* A segment is ready once its data has arrived and every segment ahead of it on its ID has been
+  sent. Ready segments are sent in a rotation over the read tracker's entries that starts after the
+  segment sent last. The order is therefore not oldest first, and a segment whose data arrives late
+  can follow younger segments of other IDs. At most 127 other segments and 32,516 R beats of other
+  segments are sent between the cycle a segment becomes ready and its first beat.
 * Each port keeps up to 128 line segments of read data outstanding in its read tracker, one entry
   per segment. A burst answered SLVERR or DECERR at decode takes one entry for all of its beats. R
   backpressure never stalls the memory side.

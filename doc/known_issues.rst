@@ -13,8 +13,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - reason
    * - The PC scheduler with its refresh slice is 10,583 cells against the 6,000 target.
      - Idle row close took it from 10,074 to 10,583 cells, and the build with IDLE_CLOSE 0, where every idle-close term is a constant, maps to 10,363, so the option costs between 220 and 509 cells and the rest is mapping variation that we could not explain (an equivalence check of that build against the RTL before the change did not finish). Before idle close, this was the fourth structure (14,727, then 11,641, then 8,937, then 10,211, 10,271 after the aged PRE was freed from the bank-group ACT spacings, and 10,074 after tRCD was ended by the newest ACT of each bank, a change that mapped 64 cells larger in the timing unit alone, so the drop is mapping variation). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,125 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. ``doc/architecture.rst`` has the budget with each part measured.
-   * - p99 read latency with hot refresh at partial load is 27% above refresh off at half load, 34% at 0.4 load and 16% at 0.7 load in the large build, and 17% at 0.4 load in the small build, against the 15% target.
-     - This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in ``dv/known_failures.txt``. In the small build perf_half_p99 passes (112 against 99 cycles, +13.1%) and the 0.7 point of refresh_spread_p99 passes (+5.8%). Its 0.4 point is 17.0% above on the listed seed, which passed before the router window (+13.3%), but on seeds 1 to 9 it was 15.6% to 20.7% before the window and 10.9% to 19.3% with it, so small.refresh_spread_p99 is listed too. The p99 pairs run with open page. Idle row close lowers p99 with refresh off more than with refresh on (small build: perf_half_p99 +19.5% and refresh_spread_p99 +31.2% and +18.1% with it on), so it does not help this target.
+   * - p99 read latency with hot refresh at partial load is 27% above refresh off at half load, 34% at 0.4 load and 16.5% at 0.7 load in the large build, and 18% at 0.4 load in the small build, against the 15% target.
+     - This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in ``dv/known_failures.txt``. Its 0.7 point got worse, from 15.6% (104 against 90 cycles) as listed before the R pick from the last winner to 16.5% (106 against 91) with it, but the large build was not run with the earlier pick on the same tree, so the share of the pick in that change was not measured. In the small build perf_half_p99 passes (112 against 100 cycles, +12.0%) and the 0.7 point of refresh_spread_p99 passes (+5.7%). Its 0.4 point got worse with the R pick from the last winner, from 17.0% to 18.2% above (104 against 88 cycles) on the listed seed, which passed before the router window (+13.3%), but on seeds 1 to 9 it was 15.6% to 20.7% before the window and 10.9% to 19.3% with it, so small.refresh_spread_p99 is listed too. The p99 pairs run with open page. Idle row close lowers p99 with refresh off more than with refresh on (small build: perf_half_p99 +19.5% and refresh_spread_p99 +31.2% and +18.1% with it on), so it does not help this target.
    * - The small build sustains R 0.735 and 0.741 and W 0.367 and 0.370 beats per cycle on its two ports at full load with hot refresh and idle row close on, against the 0.9 and 0.45 target.
      - small.perf_full fails on it and is listed in ``dv/known_failures.txt``. Its p99 at full load is met. Two changes were built and measured, and a third was tried. Before them the rates were R 0.622 and 0.660 and W 0.311 and 0.329. The router window (two admissible entries and a skid register per channel) gave R 0.689 and 0.693 with open page, and idle row close took that to 0.735 and 0.741. Each small-build read channel carries both ports' reads to the one stack, so it must be admitted about 0.9 times per cycle, and with 8 PCs per port each 8-entry queue carries twice the large build's load. With the window and idle close, the router checker still counts a read channel blocked in 27% of cycles, and a probe on a copy of the RTL found no admissible entry in about 19% of cycles (both window entries at PCs whose queues are full) and a lost PC arbitration in about 8%. A window of 3, 4 and 8 entries, built on a copy and not shipped, gave R 0.757 to 0.768, 0.781 to 0.787 and 0.800 to 0.807 with idle close, and the depth-4 router mapped to 66,185 cells against 44,140, so the window stays at two. Write watermarks from 2 to 8 and longer write batches gave no gain, and even with tRCD, tRP, tRAS, tRC, tRTW and tWTR at their minimum the rate stayed near 0.82 (probes on copies). The remaining limit is the service rate of the 8-entry schedulers at twice the large build's load per PC, and a faster scheduler was not built.
    * - After a block reset the refresh credits restart at zero, so the DRAM's refresh allowance is not kept across a block reset.
@@ -53,8 +53,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 8 cycles in the large build and 7 in the small one (CI run at commit e126dc7). region_disable_rewrite measured up to 37 cycles in the large build and 38 in the small one for a disable behind one PC's full queue. The wait is what makes the write safe, because a line checked against the old value that is still short of its PC queue would otherwise meet the new owner's requests out of order, or be placed by a mix of old and new region values, and a line cannot reach a full queue while its PHY is down. A bounded wait with an error response would leave software unable to tell when the granule or region is safe to reuse. So software must not make these writes while it holds a PHY down with host traffic queued, and a bus watchdog must allow for a forced refresh (tRFCab plus the queue's drain) when queues are loaded.
    * - A burst that is both malformed and aimed at another host's extent is logged as a protocol error only.
      - The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe.
-   * - The ingress read tracker's oldest-first R pick is approximate.
-     - The pick rotates from just past the youngest entry, so an old entry that the allocator skipped can lose to a younger one.
+   * - A read segment whose data lands after the R pick has passed its slot waits for a round of the other ready segments, also behind younger ones.
+     - The pick rotates from the last winner, which bounds every wait at 127 segments and 32,516 R handshakes but is not oldest first. In late_line of the tracker bench a full-line read that landed last waited 7,997 R beats behind 125 narrow segments of 64 beats, where the pick from the youngest allocation sent it at once, inside another segment. With full-line reads a round is at most one beat per ready entry, and the small build's p99 figures moved by one or two cycles. Its perf_full p99 went from 146 against 144 cycles (+1.4%) to 148 against 142 (+4.2%), and the 0.4 point of refresh_spread_p99 from 17.0% to 18.2% above refresh off (listed above).
    * - At or below the low watermark, with no read eligible or the write pool nearly full, the write mode can change every cycle.
      - The batching rule is followed as written. Both the switch to writes and the return to reads then hold at once, so the mode register alternates until one condition clears. Only the mode register shows it, because no write can issue in that state or the lane is taking writes anyway.
    * - The rebalancer walk bench sees the visit timing of the small build only as the absence of every output, and its random test rarely drops a reporting visit at its choice or slot count.

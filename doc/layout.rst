@@ -537,6 +537,13 @@ after detailed routing and extraction. The selection loop therefore meets 400 MH
 entries as it is, and the tracker is not pipelined further. Hold is tightest at the fast corner
 (+14.2 ps).
 
+These figures are those of the RTL before the R pick change of design review row 39, and the unit
+has not been laid out again since. The pick now starts its scan from ``s2_idx_q`` through a compare
+that sits beside the ``succ_q`` compare, ahead of the same scan. With ``syn/synth_unit.sh`` (large
+build, before placement) the unit maps to 48,004 cells against 47,516 before the change, with worst
+setup slack +960.3 ps against +890.8 ps, both on the ``line_exit`` output path, and its worst
+register-to-register slack is +1,261.1 ps against +931.6 ps.
+
 The gate-level figures of ``make gate`` are these, from a run on the RTL of commit 5835bd3. They
 were taken with two compile jobs on a machine that was running a layout and ``make synth`` at the
 same time, and a CI run during its last 20 minutes.

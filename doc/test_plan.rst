@@ -23,6 +23,10 @@ Benches
      - register block
      - large, small
      - named tests in ``hbc_regs_test.cpp``
+   * - ``dv/ingress_rd``
+     - ingress read path of one port, with a memory model at its map side
+     - large, small
+     - named tests in ``ingress_rd_tb.cpp``
    * - ``dv/mig``
      - migration engine
      - large, small
@@ -540,6 +544,28 @@ edge n + 1 as well.
      - 300 writes of a register picked at random among the other 15, from random starting values,
        under mixed traffic with a forced refresh at every tick. At least 60 writes must land.
 
+Read tracker bench
+------------------
+
+The bench in ``dv/ingress_rd`` drives the read path of one port (AR queue, splitter, read tracker,
+reorder RAM and R queue) with legal INCR, WRAP and FIXED bursts of every size. A memory model
+answers each line request after a latency drawn per request, one line per cycle. The host granules
+in use map to the device granules of the same number, so the model's data for a line names that
+line, and every R beat is checked against the line that the AXI address rules give for it, together
+with RRESP, RLAST and the order within each ID. The bench also checks the rule of Responses and order
+in the interface specification that once a line segment has sent its first beat, every R beat up
+to its last belongs to it.
+
+The random tests vary the AR rate, the share of narrow, WRAP and FIXED bursts, the number of IDs
+(2 to 64), RREADY (held high, random, periodic and mostly low) and the share of lines returned
+hundreds of cycles late. late_line holds the lines of 128 reads and returns a full-line read last,
+behind 127 narrow reads of 64 beats, so that it lands after the pick has passed its slot, and it
+prints how many R beats it waited. The wait assertions of the tracker checker (``pick_wait_runs``
+and ``pick_wait_beats``) run in every test. With the pick of the RTL before design review row 39,
+full_lines and narrow_mix failed the segment rule and rready_periodic stopped on
+``pick_wait_runs``. With the wait assertions turned off, every test of the bench failed the segment
+rule and late_line sent the late line 4 R beats after its data, inside another segment.
+
 Rebalancer walk
 ---------------
 
@@ -777,8 +803,8 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in the ``*_cov.sv`` checkers of ``rtl/chk``,
-bound like the assertion checkers, the pass points of the router checker and the reachability
-points of the migration property checker.
+bound like the assertion checkers, the pass points of the router checker, the pick point of the
+read tracker checker and the reachability points of the migration property checker.
 ``make coverage`` prints each with its hit count, summed over instances and over every bench, unit
 and top-level alike, so a point counts as hit if any bench reaches it. Points marked internal read
 signals inside the unit, and will move with the unit when its internals change.
@@ -877,6 +903,10 @@ signals inside the unit, and will move with the unit when its internals change.
      - hbc_ingress_cov
      - each error response on R and on B
      - ports
+   * - ``cov_pick_past_older``
+     - hbc_ingress_rd_chk
+     - an R pick while an older entry of the port's tracker is ready and waits
+     - internal
    * - ``cov_hold_stalls_read``, ``cov_hold_stalls_write``
      - hbc_addr_map_cov
      - a host request held at stage 3 of the map by the migration hold

@@ -95,9 +95,9 @@ counted.
 |---|---|---|---|
 | R beats per cycle per port, random 64 B, 2:1, all ports, hot refresh, 10,000 cycles after 2,500 of warm-up | 0.9 or more | 0.930 to 0.939 with open page; small build 0.735 and 0.741 with idle row close (missed, listed) | `make test` (perf_full, both builds) |
 | W beats per cycle per port, same run | 0.45 or more | 0.465 to 0.469, with 1.72 WRs per write batch on average (1.53 to 1.91 per PC); small build 0.367 and 0.370 (missed, listed), with 1.84 WRs per write batch (1.70 to 2.00 per PC) | `make test` (perf_full, both builds) |
-| p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 238 against 246 cycles (-3.3%); small build 146 against 144 (+1.4%), both runs with idle row close | `make test` (perf_full, both builds) |
-| p99 read latency at half load, hot against off, open page | no more than 15% above | 99 against 78 cycles (+26.9%), missed, listed; small build 112 against 99 (+13.1%) | `make test` (perf_half_p99, both builds) |
-| p99 read latency at 0.4 and 0.7 load, hot against off, open page | no more than 15% above | 98 against 73 cycles (+34.2%) at 0.4 load and 104 against 90 (+15.6%) at 0.7 load, both missed, listed; small build 103 against 88 (+17.0%, missed, listed) and 147 against 139 (+5.8%) | `make test` (refresh_spread_p99, both builds) |
+| p99 read latency, hot refresh against refresh off, same workload and seed | no more than 15% above | 237 against 247 cycles (-4.0%); small build 148 against 142 (+4.2%, +1.4% with the earlier R pick), both runs with idle row close | `make test` (perf_full, both builds) |
+| p99 read latency at half load, hot against off, open page | no more than 15% above | 100 against 79 cycles (+26.6%), missed, listed; small build 112 against 100 (+12.0%) | `make test` (perf_half_p99, both builds) |
+| p99 read latency at 0.4 and 0.7 load, hot against off, open page | no more than 15% above | 98 against 73 cycles (+34.2%) at 0.4 load and 106 against 91 (+16.5%, +15.6% as listed with the earlier R pick) at 0.7 load, both missed, listed; small build 104 against 88 (+18.2%, missed, listed, and worse than +17.0% with the earlier R pick) and 149 against 141 (+5.7%) | `make test` (refresh_spread_p99, both builds) |
 | copy rate of one migration at the reset rate cap, open page | 10% of one port or less | 0.0867 lines per cycle idle, 0.0401 under full host load; small build, four buckets within its one stack, 0.0847 idle and 0.0277 under load | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
 | host bandwidth lost while that migration runs | 10% of one port or less | R 0.009 and W 0.004 beats per cycle summed over the four ports (0.2% each); small build R 0.068 (5.8%) and W 0.052 (5.5%) summed over its two ports | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
 | PC scheduler with refresh slice, cells | under 6,000 | 10,583 with idle row close built in, 10,363 without it (missed, listed) | `make synth-pc` |
@@ -107,7 +107,7 @@ counted.
 | formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 331 s on 2 cores in the CI run below | `make formal` |
 | mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 876 s on 2 cores in the CI run below | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 869 cells, 103 um², setup +758 ps WC and +1,167 ps BC, hold +59 ps WC and +27 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
-| ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps | `make pnr UNIT=ingress_rd` |
+| ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps; RTL before the R pick change, not laid out again | `make pnr UNIT=ingress_rd` |
 | ingress write path, laid out | as above | 55,165 cells, 7,271 um², setup +484 ps WC and +1,119 ps BC, hold +81 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=ingress_wr` with the pin settings of `doc/layout.rst` |
 | PC scheduler with refresh slice and its 32 clock gates, laid out on the RTL before idle row close | as above | 11,536 cells, 1,656 um², setup +330 ps WC and +1,230 ps BC, hold +62 ps WC and +32 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=pc_sched` |
 | rebalancer, laid out on the RTL before the start check of review row 22 | as above | 18,685 cells, 1,708 um², setup +529 ps WC and +1,420 ps BC, hold +67 ps WC and +31 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=rebalancer` with the pin settings of `doc/layout.rst` |
@@ -137,8 +137,9 @@ Every missed target, listed failing test and open weakness is given with its rea
 
 - the PC scheduler with its refresh slice is 10,583 cells against 6,000 (`make synth-pc`),
 - p99 read latency with hot refresh at partial load in the large build is 27% above refresh off at
-  half load, 34% at 0.4 load and 16% at 0.7 load, and 17% at 0.4 load in the small build, against
-  15% (`make test`),
+  half load, 34% at 0.4 load and 16.5% at 0.7 load, and 18.2% at 0.4 load in the small build,
+  against 15%, and the 0.7 point of the large build and the 0.4 point of the small build got worse
+  with the R pick from the last winner (`make test`),
 - the small build sustains R 0.735 to 0.741 and W 0.367 to 0.370 beats per cycle per port with
   idle row close, against 0.9 and 0.45, after the router window and idle row close were built and a
   deeper window was tried (`make test`),
