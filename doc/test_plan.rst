@@ -513,6 +513,17 @@ tests hold the oldest request behind younger aged traffic:
      - refresh off. Each bank opened by a lone request, and groups of 4, 8 and 16 banks opened
        together, must be precharged within 20 cycles of the later of its first legal PRE cycle and
        the last column command. With the bit clear every bank must stay open with no PRE.
+   * - sched_row_group_refresh
+     - a request opens a row and issues, and up to four more requests to that row wait behind it
+       while a tick with a postponement limit of 1 forces a refresh. In three rounds, one of them
+       with writes among the waiting requests, every waiting request must issue after one ACT of
+       its row, and the bank must see exactly PREA, REFab and that ACT from the first column
+       command to the last.
+   * - sched_row_group_aged
+     - the same with refresh off and an age cap of 64, where an aged miss to another row of the
+       bank closes it after the first request. The waiting requests are queued more than half the
+       cap after the miss, so they age after it, and the bank must see exactly the miss's PRE and
+       ACT and then one PRE and one ACT of the waiting requests' row.
 
 Every REFab must come while some bank of the PC owes the postponement limit. The Refresh section
 says that a REFab follows when a bank reaches the limit, and not whether it may still follow once a
@@ -539,10 +550,15 @@ edge n + 1 as well.
        _wr, _rtp, _rfcpb, _rfcab, _rrefd
      - 64 writes of one register under traffic, raised and lowered in turn, each made just after a
        command that starts a spacing of that register. At least 12 raises and 12 lowerings must land.
-       sched_retime_rfcpb and sched_retime_rrefd fail and are listed in ``dv/known_failures.txt``.
    * - sched_retime_mix
-     - 300 writes of a register picked at random among the other 15, from random starting values,
-       under mixed traffic with a forced refresh at every tick. At least 60 writes must land.
+     - 300 writes of a register picked at random among all 17, from random starting values, under
+       mixed traffic with a postponement limit of 2, so that REFpbs and forced REFabs both come.
+       At least 60 writes must land.
+   * - sched_retime_refpb_timer
+     - TIM_RFCPB raised from 60 to 90 while two REFpbs hold both refresh timers, with phy_ready
+       high at edge n + 1, so that the next REFpb is decided with the old value and goes out as the
+       new one takes effect. In each of 12 rounds the ACT to the younger REFpb's bank must wait the
+       old 60 cycles.
 
 Read tracker bench
 ------------------
@@ -975,9 +991,10 @@ cover point counts while its unit's reset is asserted.
 
 Every design unit is at 100% except three.
 
-* hbc_sched_derive (8 of 8 lines, 22 of 24 branches). The saturation of ``refpb_gap`` (tRFCpb at
-  least 1,022 cycles above tRREFD) and the zero age period (an age cap of 0 or 1) are never run,
-  because no test programs those values.
+* hbc_sched_derive (8 of 8 lines, 22 of 24 branches). The zero age period (an age cap of 0 or 1)
+  is never run, because no test programs it. The other missed branch, the saturation of
+  ``refpb_gap`` (tRFCpb at least 1,022 cycles above tRREFD), left the RTL after this run, when the
+  refresh timers became ages.
 * hbc_migrate (50 of 51 lines, 68 of 68 branches). The ``default`` arm of the phase case is never
   run.
 * hbc_rebalancer (30 of 31 lines, 57 of 58 branches). The ``default`` arm of its state case is
