@@ -12,7 +12,8 @@ requirements, the plan and the specification, before that RTL was written. Row 3
 specification itself, when its Address mapping section was checked against the requirement that no
 host reaches another host's extent, with the RTL at hand. Row 38 comes from working the router's
 write wait, which was listed as a known issue, through a concrete case on the RTL, and the RTL was
-fixed after it. The last column names the
+fixed after it. Row 39 comes from an analysis of the read tracker's R pick, made with the RTL and
+the tracker bench at hand. The last column names the
 test or run that covers the finding. Test names are those printed by ``make test`` unless a make target is named.
 
 .. list-table::
@@ -231,3 +232,8 @@ against the RTL of that time. The last column names what covers it now.
      - high
      - A write head that has let 32 credits of its PC go is urgent. A lane with an urgent head serves urgent heads only, the granted one keeps the grant through cycles without a credit, and an urgent head is not passed. The head is then admitted within the bound of the Stack router section of the architecture while the lane's credits and pool offers come back within its gaps. The rule costs 190 cells in the small build and 417 in the large.
      - router_large_write_starve and router_small_write_starve (every phase of the two drains). Run on the RTL before the fix, both failed at phase 0. Also router_large_random_bound and router_small_random_bound and assertions a_write_wait, a_urgent_reserve, a_urgent_flag and a_urgent_not_passed
+   * - 39
+     - The R pick scanned from just past the youngest allocation, and the allocator skips occupied slots, so it can pass an entry that is ready and waiting, such as a run of ready segments in front of the only free slot. The entry then waits behind everything allocated since, and it can be passed again on a later lap. The bound we could show was 128 x 127 / 2 segments (2,080,768 beats), because the slot that each pass lands in stays occupied until the entry is sent. In the tracker bench with a periodic RREADY, one entry waited through more than 127 other segments by cycle 623.
+     - medium
+     - The pick scans from the last winner, which keeps it until its last beat, so the scan start never passes a ready entry. A ready entry waits for at most 127 segments and 32,516 R handshakes, and a segment's beats are no longer split by another segment, which the interface specification now states. An entry whose data lands after the scan has gone by still waits behind younger entries, for at most one round (known issues).
+     - ingress_rd bench (both builds). With the old pick full_lines and narrow_mix failed the segment rule and rready_periodic stopped on the 127-segment assertion, and with that assertion off every test of the bench failed the segment rule. Also the assertions pick_wait_runs and pick_wait_beats, cover point cov_pick_past_older, formal_ingress_rd_order and formal_ingress_rd_free
