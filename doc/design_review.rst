@@ -13,7 +13,9 @@ specification itself, when its Address mapping section was checked against the r
 host reaches another host's extent, with the RTL at hand. Row 38 comes from working the router's
 write wait, which was listed as a known issue, through a concrete case on the RTL, and the RTL was
 fixed after it. Row 39 comes from an analysis of the read tracker's R pick, made with the RTL and
-the tracker bench at hand. The last column names the
+the tracker bench at hand. Rows 40 to 43 come from a review of the plans of rows 38 and 39 by a
+reviewer who had the requirements, the plan, the specification and the two changes to them, and no
+RTL. The last column names the
 test or run that covers the finding. Test names are those printed by ``make test`` unless a make target is named.
 
 .. list-table::
@@ -237,3 +239,23 @@ against the RTL of that time. The last column names what covers it now.
      - medium
      - The pick scans from the last winner, which keeps it until its last beat, so the scan start never passes a ready entry. A ready entry waits for at most 127 segments and 32,516 R handshakes, and a segment's beats are no longer split by another segment, which the interface specification now states. An entry whose data lands after the scan has gone by still waits behind younger entries, for at most one round (known issues).
      - ingress_rd bench (both builds). With the old pick full_lines and narrow_mix failed the segment rule and rready_periodic stopped on the 127-segment assertion, and with that assertion off every test of the bench failed the segment rule. Also the assertions pick_wait_runs and pick_wait_beats, cover point cov_pick_past_older, formal_ingress_rd_order and formal_ingress_rd_free
+   * - 40
+     - Large build, PHY low or bring-up. Port 2's 16 writes to PC 8 take every pool line of lane 0. A write head of port 0 to PC 0, whose queue has room, has a credit in every cycle but no pool offer, so it counts 32 misses and turns urgent, against the plan's sentence that a PHY stall makes no head urgent. Reads then fill PC 0, and once the PHY is back a write to the empty PC 16 of the same lane waits until PC 0 frees an entry.
+     - low
+     - No RTL change. Counting only cycles with a pool offer as well would let a head lose every chance unseen in a lane whose pool refills as fast as it drains, which is the wait the rule removes. The wait is bounded by PC 0's column commands once the PHY is back. The plan, the RTL comment and the known issues now say so, and the small build cannot reach it.
+     - None. Listed in the known issues
+   * - 41
+     - The plan said the granted urgent head keeps the lane until it is admitted, while its bound let each other writer take the lane from the holder once. With the first reading applied to the RTL a newly urgent head could take the grant whenever it came up.
+     - low
+     - The lane arbiter's priority moves only when a pool entry is taken, so before the holder is admitted the grant can pass only to an urgent head above the last winner, and each other write channel takes it at most once. The plan now states that rule, which the bound already counted.
+     - router_large_random_bound and router_small_random_bound, assertion a_write_wait
+   * - 42
+     - The plan said a segment of a legal burst that reaches memory has at most 64 beats. A FIXED read of ARSIZE 6 and ARLEN 255 is not among the refused bursts, keeps every beat in one line and is one segment of 256 beats, so a wait bound built on 64 beats would fail on it.
+     - low
+     - The plan now says so. The bound of the specification and the tracker checker already count 256 beats per entry.
+     - Assertion pick_wait_beats. No test sends a FIXED read longer than 16 beats (known issues)
+   * - 43
+     - Large build. Port 2 fills PC 8 with 16 writes, which take every pool line of lane 0, and PC 8 enters a forced refresh. Port 0's write line to the empty PC 0 is the only line in flight, and software makes an OWNER write. The line waits for a pool line for tRFCab and more, although the specification promised completion by the 8th access cycle when every line in flight goes to a PC with an empty queue.
+     - low
+     - The specification's bounded case now also needs a free line in the write pool of each write line's lane, and its list of what the fence waits for names the pool.
+     - fence_loaded (the bounded case with idle PCs and free pools). The case with a full pool is not run

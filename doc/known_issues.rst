@@ -89,6 +89,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - ``a_write_wait`` checks a write head against the bound of the architecture (3,700 cycles in the small build, 6,166 in the large) only if no PC of its lane kept a zero credit count and its lane's pool offer was not down for more than 64 cycles while it waited. A head that waits through a longer gap, such as the bring-up after reset or a PHY drop, is not checked. The checker prints the count of such heads per write channel. In the small build's router tests of ``dv/top`` and ``dv/top_mig`` and its perf_full it left 1 to 9 write heads per test unchecked, and it counted no urgent head, so the urgent rule runs only in the router testbench. The conditions that the second entry target another PC and, for a write, another lane cannot change the choice, because such an entry could not request anyway, so a fault that drops them is not caught.
    * - In the large build a write head can become urgent while its lane's pool is full, such as during a PHY stall.
      - The head counts the cycles in which its PC has a credit, and a PC with room in its queue keeps its credits while the 16 pool lines of its lane are taken by writes to the lane's other PCs. The urgent head then holds the lane. If reads fill its own PC meanwhile, a write to an empty PC of the same lane waits until that PC frees an entry, which its column commands bound once the PHY is back. Counting only cycles with a pool offer as well would avoid it, but in a lane whose pool is refilled as fast as it drains a head could then lose every chance without counting, which is the wait the rule removes, so the count is kept as it is. The small build cannot reach the case, because its 16 pool lines equal the two 8-entry queues of a lane. No test runs it.
+   * - No test sends a FIXED read longer than 16 beats.
+     - AXI4 limits FIXED bursts to 16 beats, and the block takes longer ones as one segment of up to 256 beats in one line, which the read tracker's wait bound counts. The benches draw FIXED lengths of 1 to 16 only, so the 256-beat segment and the bound it sets are not run.
    * - The router window tests separate the window from in-order service by a few percent.
      - Under a lasting overload of one PC a channel's long-run rate is fixed by its share of that PC, so router_hot_pc holds the PC full with writes and checks only the reads of other PCs against a bound from the window rule and a round-robin wait. In-order service missed it by a few percent (0.83 to 0.91 of the reference), and one port reached 0.92 of the reference against 0.99 for the other. router_hot_mig does not assert that a pass happened, which the cover points of the router checker show in ``make coverage`` only. The model handles EXTENT and OWNER writes that revoke, so router_hot_fence lets a port go idle before its granule comes back.
    * - Only a directed test makes the migration engine's copy read pass a blocked head in the router, and its check of the pass rests on a timing the ports do not show.
