@@ -59,9 +59,9 @@ tWR, or inside tRFCpb or tRFCab. Every PC therefore recovers as follows:
   after it, because a queued request passes the two-stage selection first.
 
 Requests are accepted during recovery and wait in the queue. An HBM command model that keeps its
-bank state and timing history across the block reset must see no violation. The refresh credits
-restart at zero, because the PC cannot know what the DRAM was owed, so a block reset can add up to
-the postponement limit to what a bank really owes.
+bank state and timing history across the block reset must see no violation. The owed counts of
+Refresh restart at 0, because the PC cannot know what the DRAM was owed. Reset with the DRAM kept
+gives the procedure that keeps the DRAM's refresh allowance across the reset.
 
 ``hbm_phy_ready`` is synchronous to ``clk``. The command outputs are registered, and a command is
 registered at edge n only if the stack's ``hbm_phy_ready`` is high at edge n, so the PHY samples it
@@ -70,6 +70,66 @@ command registered at edge f - 1, and it sees none from edge f + 1 until ``hbm_p
 high at an edge again. Data of a WR already issued is still driven at WR + WL and WR + WL + 1, and
 read data of an earlier RD is taken at RD + RL as usual, so the PHY must accept both while it is not
 ready.
+
+Reset with the DRAM kept
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DRAM goes on needing refresh while the block is in reset and in its recovery. We call what a
+bank owes the DRAM its real owed count. It takes one tick per tick period, counted on from the
+last tick before the reset at the period and phase of the block's own ticks, and loses one for
+every REFpb and REFab. A refresh that would take it below minus the pull-in limit earns nothing,
+which is the rule of the JEDEC standard DDR4 SDRAM (JESD79-4, Refresh Command) for refreshes pulled
+in too far. The HBM3 standard was not available to confirm it for HBM.
+
+After the reset the real owed count of a bank is the block's owed count, plus the real count at the
+reset, plus the ticks of the DRAM that the block's counter has not seen. Let Q be the number of
+cycles from the first edge at which ``rst_n`` is sampled low to the edge at which the stack's
+recovery PREA is registered. Q is the number of edges with ``rst_n`` low plus 1,026, and every edge
+out of reset with ``hbm_phy_ready`` low before the PREA adds one. With T the hot tick period
+(REF_TREFI / 2, rounded down), the DRAM has at most
+
+    K = 2 + floor((Q - 2) / T)
+
+ticks more than the block's counter at any time after the reset. The last tick before the reset
+can lie up to T - 1 cycles before it, and the block's first tick comes one period after the
+recovery PREA. The block keeps its own count at or below the postponement limit L, so the real
+owed count stays within L when every bank's real count is -K or less at the reset.
+
+Pull-in gets every bank there, but slowly, because pull-ins take pace credits like every other
+unforced REFpb. An idle PC makes at most one REFpb per pace pulse, while each tick adds 16
+refreshes. With P the hot pace period (REF_TREFI / 32, rounded down), the highest count of an idle
+PC falls by one in every
+
+    S = 16 P T / (T - 16 P)
+
+cycles at the hot rate, because round-robin order refreshes each bank that can be pulled in once in
+every 16 pulses, and each bank takes one tick per T. Software that resets the block and keeps the
+DRAM must therefore:
+
+1. Stop host traffic, receive every response and keep CTRL bit 0 set. CTRL bit 1 must be clear and
+   MIG_STATUS must show no migration, so that no bank is busy.
+2. Write 0 to THERM_CTRL and wait until THERM_STATUS shows every stack hot. A threshold of 0 makes
+   every code above 0 hot, and the block then refreshes at the hot rate whatever the DRAM's
+   temperature.
+3. Wait N = (L + K + 1) S cycles, rounded up. L + K steps take a bank from L to -K, and the last step covers the
+   phase of the first tick and pulse and the writes still queued after their B.
+4. Reset the block with Q at most (K - 1) T + 1, and then write THERM_CTRL and the locked registers
+   back to their values before the reset. The locked registers are written while ``hbm_phy_ready``
+   is low, which adds to Q.
+
+The rule holds only where T - 16 P is at least 1 (REF_TREFI modulo 32 at least 2), P is at least 32,
+tRFCpb is at most 2 P and K is at most the pull-in limit minus 2. A smaller P lets a pulse go unused
+before the scan reaches its bank, a larger tRFCpb holds REFpbs on the two refresh timers, and a
+larger K asks for more pull-in than the limit allows. At other settings no wait is long enough, and
+the DRAM cannot be kept across a reset.
+
+The figures below are computed from these formulas with the reset values of REF_TREFI (1560) and
+REF_LIMITS (8 and 8) in Register map, tRFCpb (64) in DRAM timing and the 2.5 ns cycle of Clock and
+reset. T is 780, P is 48, T - 16 P is 12 and S is 49,920 cycles. Q is above 1,026, so K is at
+least 3, and K stays at 3 for Q up to 1,561, which allows ``rst_n`` low at up to 535 edges with
+``hbm_phy_ready`` high throughout. N is then 12 S, or 599,040 cycles (1.5 ms). With the other
+registers at their reset values the rule holds for every REF_TREFI of 1,026 or more except those
+at 0 or 1 modulo 32. Below 1,026, P is under 32 or, at 1,024 and 1,025, T - 16 P is 0.
 
 Host ports
 ----------
@@ -842,6 +902,10 @@ not all refreshed together:
   REFpb obeys the same rule.
 * A PC has two refresh timers, so at most two of its banks are inside tRFCpb at once. With the
   credits, no more than 2 + ceil(tRFCpb / P) are, whichever bound is lower.
+
+Pull-ins are paced with the rest. An idle PC therefore pulls its banks in only as fast as its pace
+pulses outrun the ticks, by T / P - 16 refreshes per tick period T, which is 0.25 at the hot rate and
+0.08 at the normal rate with the reset values. Reset with the DRAM kept depends on this rate.
 
 The postponement limit holds only if the REFab of a forced refresh is on the command bus by the
 cycle of the next tick, and the block does not check this. The PC checks one bank per cycle against

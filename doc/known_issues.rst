@@ -17,8 +17,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in ``dv/known_failures.txt``. In the small build perf_half_p99 passes (112 against 99 cycles, +13.1%) and the 0.7 point of refresh_spread_p99 passes (+5.8%). Its 0.4 point is 17.0% above on the listed seed, which passed before the router window (+13.3%), but on seeds 1 to 9 it was 15.6% to 20.7% before the window and 10.9% to 19.3% with it, so small.refresh_spread_p99 is listed too. The p99 pairs run with open page. Idle row close lowers p99 with refresh off more than with refresh on (small build: perf_half_p99 +19.5% and refresh_spread_p99 +31.2% and +18.1% with it on), so it does not help this target.
    * - The small build sustains R 0.735 and 0.741 and W 0.367 and 0.370 beats per cycle on its two ports at full load with hot refresh and idle row close on, against the 0.9 and 0.45 target.
      - small.perf_full fails on it and is listed in ``dv/known_failures.txt``. Its p99 at full load is met. Two changes were built and measured, and a third was tried. Before them the rates were R 0.622 and 0.660 and W 0.311 and 0.329. The router window (two admissible entries and a skid register per channel) gave R 0.689 and 0.693 with open page, and idle row close took that to 0.735 and 0.741. Each small-build read channel carries both ports' reads to the one stack, so it must be admitted about 0.9 times per cycle, and with 8 PCs per port each 8-entry queue carries twice the large build's load. With the window and idle close, the router checker still counts a read channel blocked in 27% of cycles, and a probe on a copy of the RTL found no admissible entry in about 19% of cycles (both window entries at PCs whose queues are full) and a lost PC arbitration in about 8%. A window of 3, 4 and 8 entries, built on a copy and not shipped, gave R 0.757 to 0.768, 0.781 to 0.787 and 0.800 to 0.807 with idle close, and the depth-4 router mapped to 66,185 cells against 44,140, so the window stays at two. Write watermarks from 2 to 8 and longer write batches gave no gain, and even with tRCD, tRP, tRAS, tRC, tRTW and tWTR at their minimum the rate stayed near 0.82 (probes on copies). The remaining limit is the service rate of the 8-entry schedulers at twice the large build's load per PC, and a faster scheduler was not built.
-   * - After a block reset the refresh credits restart at zero, so the DRAM's refresh allowance is not kept across a block reset.
-     - The DRAM is not reset, and the block cannot know what it owed before the reset. Refreshes owed then, and those of the reset and its 1,024 recovery cycles, are not paid back, so a bank can pass its postponement allowance and data kept in the DRAM across a block reset can lose its retention margin.
+   * - A block reset keeps the DRAM's refresh allowance only after software has idled the block for N cycles, 1.5 ms at the reset values, and not at all at a REF_TREFI below 1,026 or at 0 or 1 modulo 32.
+     - The owed counts restart at 0, and the recovery alone (1,026 cycles) is longer than the hot tick period, so every bank must be pulled in by K refreshes at the reset (3 at the reset values). Pull-ins are paced like every unforced REFpb, so an idle PC gains only T / P - 16 refreshes per tick period on its ticks, and none where REF_TREFI modulo 32 is 0 or 1. Below 1,026 the pace period is under 32 cycles or gives no gain. The interface specification (Reset with the DRAM kept) gives the rule and its limits, and N, K, the 1.5 ms and these REF_TREFI values are computed from its formulas with the register reset values. A shorter wait needs faster pull-in in an idle PC, an RTL change to the pace that was not made. Restarting the credits at the postponement limit would not remove the wait, because at the hot rate a bank at its limit at the reset passes it during the recovery. reset_keep_rule_hot and reset_keep_rule_normal put one bank at the limit when traffic stops, so a start with every bank of a PC at the limit, which no test sets up, is covered by the derivation only. The bound takes the temperature as steady from the reset to the first refreshes after it, and a change in that interval was not analysed. Without the rule, reset_keeps_dram sees real owed counts up to 13 against the limit of 8 in both builds.
    * - With a tick period under 8 x tRFCpb more forced REFabs occur.
      - The two shared refresh timers allow two REFpbs in flight per PC.
    * - A bank that a row-hit stream keeps busy is refreshed only by forced REFabs, which stop the whole PC for tRFCab.

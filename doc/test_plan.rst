@@ -204,7 +204,12 @@ test adds to these checks.
    * - reset with the DRAM running, recovery
      - reset_keeps_dram, reset_recovery, every test for the PREA edge
      - no command for 1,024 PHY-ready cycles, a lone PREA first, registered at the edge at which the
-       tick model of its stack stops holding the tick counter, tRP before the first ACT or refresh
+       tick model of its stack stops holding the tick counter, tRP before the first ACT or refresh,
+       and in reset_keeps_dram the real owed counts equal to the block's up to the first reset
+   * - keep rule of Reset with the DRAM kept
+     - reset_keep_rule_hot, reset_keep_rule_normal, reset_keep_rule_skipped
+     - the real owed count of every bank within the postponement limit at every edge, reset edges
+       included, and a breach without the rule (Reset with the DRAM kept, below)
    * - software migration, start check, table swap
      - eight_buckets, sw, two_bucket_swap, swap_region_full, staging_write_busy, status_walk
      - TABLE and STAGING, MIG_STATUS codes, CNT_MIG_LINES, buckets lowest first and each from offset 0
@@ -476,6 +481,74 @@ from every possible pointer, so the rule that the REFpb after a PRE for refresh 
 not checked with the bit set. A PRE counts as an idle PRE when the next REFpb of the PC goes to
 another bank, no forced refresh or other row command to its bank comes first, and no request to the
 bank had its handshake from six cycles before the PRE up to that REFpb.
+
+Reset with the DRAM kept
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``keep_dram_refresh`` set, the top-level bench runs a second tick model per stack for the
+DRAM. It starts at the edge at which the block's tick counter first counts, is never held after
+that, and keeps the REF_TREFI and THERM_CTRL values of its start. Each HBM model keeps the real
+owed count of the interface specification (Reset with the DRAM kept) for every bank from these
+ticks, across block resets, and flags a count above the postponement limit at every edge, reset
+edges included (rule dram_postpone). From the start of the DRAM's tick model up to the next block
+reset or REF_TREFI or THERM_CTRL write, the real count must equal the block's (rule dram_phase).
+reset_keeps_dram turns this on and reports the peak and the breaches, because its resets come
+under traffic without the keep rule.
+
+reset_keep_rule_hot and reset_keep_rule_normal stream row hits to one bank from port 0, with random
+traffic on the other ports, until that bank owes the DRAM the postponement limit. They then follow
+the keep rule at the reset values, with the DRAM hot (code 230) or at the normal rate (code 100),
+and reset the block one DRAM tick period less a cycle after a DRAM tick of stack 0, the phase at
+which the block's counter misses the most DRAM ticks. After the reset the same bank is streamed for L + 6 tick periods, so
+the block postpones it to the limit again. Each test fails unless:
+
+* every bank owes the DRAM -K or less at the reset,
+* Q is at most (K - 1) T + 1 on every stack,
+* the DRAM has at most K ticks more than the block after the reset,
+* the streamed bank reaches the limit in the block's count after the reset,
+* the HBM models flag no dram_postpone.
+
+reset_keep_rule_skipped resets the block at the hot rate as soon as the streamed bank owes the DRAM
+the limit, with no wait. Its recovery is longer than a hot tick period, so the test expects a
+dram_postpone on that PC before its recovery PREA and leaves the rule out of the final checks.
+
+The keep-rule tests take about 620,000 cycles each, so the suite runs them in the small build
+only. The results below are from their listed seeds, and reset_keep_rule_hot was also run once in
+the large build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - cycles
+     - highest real owed count when traffic stopped, at the reset, after it
+     - most DRAM ticks unseen by the block
+   * - reset_keep_rule_hot
+     - small
+     - 621,000
+     - 8, -7, 3
+     - 3
+   * - reset_keep_rule_normal
+     - small
+     - 639,583
+     - 8, -8, 1
+     - 2
+   * - reset_keep_rule_skipped
+     - small
+     - 20,128
+     - 8 at the reset, 17 after it, one dram_postpone on its PC 1,043 cycles after the reset
+     - not measured
+   * - reset_keep_rule_skipped
+     - large
+     - 20,794
+     - 8 at the reset, 17 after it, one dram_postpone on its PC 1,052 cycles after the reset
+     - not measured
+   * - reset_keep_rule_hot
+     - large
+     - 621,304
+     - 8, -7, 3
+     - 3
 
 Scheduler unit bench
 ~~~~~~~~~~~~~~~~~~~~

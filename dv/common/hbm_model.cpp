@@ -73,10 +73,18 @@ void HbmPcModel::reset() {
   last_refpb_any_ = kNever;
   last_refab_ = kNever;
   reset_controller();
+
+  pending_dram_ticks_ = 0;
+  dram_ticks_total_ = 0;
+  dram_owed_.fill(0);
+  over_dram_.fill(false);
+  dram_follows_ = true;
+  dram_peak_ = INT32_MIN;
 }
 
 void HbmPcModel::reset_controller() {
   col_row_ = -1;
+  dram_follows_ = false;
 
   clear_credits();
   max_refreshing_ = 0;
@@ -204,12 +212,14 @@ void HbmPcModel::edge(uint64_t cycle, const HbmRowCmd& row, const HbmColCmd& col
   pending_ticks_ = 0;
   deadline_ticks_total_ += pending_deadline_ticks_;
   pending_deadline_ticks_ = 0;
+  take_dram_ticks();
 
   col_row_ = -1;
   if (col.valid) apply_col(t, col);
   if (row.valid) apply_row(t, row);
   take_write_beat(t, wdata_valid, wdata, wdata_strb);
   check_bounds(t);
+  check_dram(t);
 
   // read return for the next edge
   while (!pending_reads_.empty() && pending_reads_.front().due + 1 < t + 1) pending_reads_.pop_front();
@@ -454,6 +464,7 @@ void HbmPcModel::apply_row(int64_t t, const HbmRowCmd& row) {
       refpb_starts_[size_t(row.bank)].push_back(t);
       if (refpb_starts_[size_t(row.bank)].size() > 16) refpb_starts_[size_t(row.bank)].pop_front();
       refs_total_[row.bank]++;
+      dram_refreshed(row.bank);
       refpb_++;
       break;
     }
@@ -479,7 +490,10 @@ void HbmPcModel::apply_row(int64_t t, const HbmRowCmd& row) {
       last_refab_ = t;
       refab_starts_.push_back(t);
       if (refab_starts_.size() > 16) refab_starts_.pop_front();
-      for (int j = 0; j < kBanks; j++) refs_total_[j]++;
+      for (int j = 0; j < kBanks; j++) {
+        refs_total_[j]++;
+        dram_refreshed(j);
+      }
       refab_++;
       break;
     }
@@ -562,6 +576,47 @@ void HbmPcModel::check_bounds(int64_t t) {
       flag(t, "pullin", detail);
     }
     over_pullin_[j] = over;
+  }
+}
+
+// DRAM OWED COUNTS
+void HbmPcModel::dram_edge(uint64_t cycle) {
+  take_dram_ticks();
+  check_dram(int64_t(cycle));
+}
+
+void HbmPcModel::take_dram_ticks() {
+  for (int& owed : dram_owed_) owed += pending_dram_ticks_;
+  dram_ticks_total_ += pending_dram_ticks_;
+  pending_dram_ticks_ = 0;
+}
+
+void HbmPcModel::dram_refreshed(int bank) {
+  dram_owed_[size_t(bank)] = std::max(dram_owed_[size_t(bank)] - 1, -dram_pullin_limit);
+}
+
+void HbmPcModel::check_dram(int64_t t) {
+  if (!dram_refresh) return;
+  for (int j = 0; j < kBanks; j++) {
+    char detail[160];
+    const int owed = dram_owed_[size_t(j)];
+    dram_peak_ = std::max(dram_peak_, owed);
+    const bool over = owed > dram_postpone_limit;
+    if (over && !over_dram_[size_t(j)]) {
+      std::snprintf(detail, sizeof detail, "bank %d of the DRAM owes %d refreshes, limit %d", j, owed,
+                    dram_postpone_limit);
+      flag(t, "dram_postpone", detail);
+    }
+    over_dram_[size_t(j)] = over;
+
+    // Until the first block reset the DRAM ticks are the block's own, so the counts must agree.
+    const int64_t controller = ticks_total_ - refs_total_[j];
+    if (dram_follows_ && controller >= -dram_pullin_limit && controller != owed) {
+      std::snprintf(detail, sizeof detail, "bank %d: the DRAM owes %d and the block's count is %lld before any reset",
+                    j, owed, (long long)controller);
+      flag(t, "dram_phase", detail);
+      dram_follows_ = false;
+    }
   }
 }
 

@@ -55,7 +55,30 @@ class HbmPcModel {
 
   // A block reset that leaves the DRAM running. Bank state and timing history are kept, and the
   // refresh credits, data still due and counters are cleared, with the controller's own state.
+  // The DRAM owed counts below are kept.
   void reset_controller();
+
+  // DRAM OWED COUNTS
+  // With dram_refresh set, each bank also keeps what the DRAM itself is owed, from ticks that a
+  // block reset and its recovery do not hold (dram_tick()), and the count is checked against the
+  // DRAM's limits at every edge, reset edges included (rule dram_postpone). A refresh that would
+  // take the count below minus the pull-in limit earns nothing, as in the DDR4 rule for refreshes
+  // pulled in too far.
+  bool dram_refresh = false;
+  int dram_postpone_limit = 8;
+  int dram_pullin_limit = 8;
+  void dram_tick() { pending_dram_ticks_++; }
+  // An edge with the block in reset, at which edge() is not called.
+  void dram_edge(uint64_t cycle);
+  // The block's ticks are the DRAM's from here until dram_split() or a block reset, and rule
+  // dram_phase checks that the two counts agree.
+  void dram_follow() { dram_follows_ = true; }
+  void dram_split() { dram_follows_ = false; }
+  int dram_owed(int bank) const { return dram_owed_[size_t(bank)]; }
+  int64_t dram_ticks() const { return dram_ticks_total_; }  // since reset()
+  // Highest DRAM owed count of any bank since clear_dram_peak().
+  int dram_peak() const { return dram_peak_; }
+  void clear_dram_peak() { dram_peak_ = INT32_MIN; }
 
   // One owed refresh for every bank. Call it after edge() of the tick cycle, so it counts from the
   // next edge on.
@@ -161,6 +184,9 @@ class HbmPcModel {
   void apply_row(int64_t t, const HbmRowCmd& row);
   void close_bank(int64_t t, int bank, const char* cmd);
   void check_bounds(int64_t t);
+  void check_dram(int64_t t);
+  void take_dram_ticks();
+  void dram_refreshed(int bank);
   void take_write_beat(int64_t t, bool valid, const uint32_t* wdata, uint32_t strb);
   static uint64_t key(int bank, int row, int col) {
     return (uint64_t(bank) << 24) | (uint64_t(row) << 4) | uint64_t(col);
@@ -189,6 +215,12 @@ class HbmPcModel {
   int64_t deadline_ticks_total_;
   int pending_deadline_ticks_;
   std::array<bool, kBanks> over_deadline_;
+  int pending_dram_ticks_;
+  int64_t dram_ticks_total_;
+  std::array<int, kBanks> dram_owed_;
+  std::array<bool, kBanks> over_dram_;
+  bool dram_follows_;  // no block reset since the DRAM counts started
+  int dram_peak_;
 
   int max_refreshing_;
   std::array<uint64_t, kBanks + 1> refreshing_hist_;

@@ -53,6 +53,12 @@ class Script {
   void tick(int64_t t) { ticks_.insert(t); }
   // Register write driven in cycle t, so the command of t + 1 is the first that may take it.
   void write(int64_t t, int HbmTiming::*field, int value) { writes_[t].push_back({field, value}); }
+  void dram_tick(int64_t t) { dram_ticks_.insert(t); }
+  // Both clocks tick, as before the first block reset.
+  void both_tick(int64_t t) {
+    tick(t);
+    dram_tick(t);
+  }
 
   void run(int64_t until) {
     for (; now_ <= until; now_++) {
@@ -73,12 +79,21 @@ class Script {
         model_.edge(uint64_t(now_), r, c, false, nullptr, 0);
       }
       if (ticks_.count(now_)) model_.refresh_tick();
+      if (dram_ticks_.count(now_)) model_.dram_tick();
       if (model_.rdata_valid()) {
         Beat got;
         std::memcpy(got.words, model_.rdata(), sizeof got.words);
         got.strb = 0;
         rdata_[now_ + 1] = got;
       }
+    }
+  }
+
+  // Edges with the block in reset, at which only the DRAM count moves.
+  void edge_in_reset(int64_t from, int64_t until) {
+    for (now_ = from; now_ <= until; now_++) {
+      model_.dram_edge(uint64_t(now_));
+      if (dram_ticks_.count(now_)) model_.dram_tick();
     }
   }
 
@@ -93,6 +108,7 @@ class Script {
   std::map<int64_t, Beat> beats_;
   std::set<int64_t> ticks_;
   std::map<int64_t, std::vector<std::pair<int HbmTiming::*, int>>> writes_;
+  std::set<int64_t> dram_ticks_;
   std::map<int64_t, Beat> rdata_;
 };
 
@@ -730,6 +746,50 @@ void restart_rules() {
   rule_pair("bank_state", [](Script& s, bool bad) {
     s.model().pre_to_closed_legal = !bad;
     s.pre(10, 2);
+  });
+
+  // The DRAM count keeps the 8 ticks owed before the restart, so one more tick before a refresh
+  // breaks its limit while the block's own count is 1.
+  rule_pair("dram_postpone", [](Script& s, bool bad) {
+    s.model().dram_refresh = true;
+    for (int i = 0; i < 8; i++) s.both_tick(10 + 10 * i);
+    s.run(100);
+    s.model().reset_controller();
+    s.dram_tick(120);
+    s.tick(130);
+    if (!bad) s.row(119, HBM_ROW_REFAB, 0);
+  });
+
+  // A DRAM tick in reset counts, and the block's restart leaves the DRAM count as it was.
+  Script dram(HbmTiming::defaults());
+  dram.model().dram_refresh = true;
+  for (int i = 0; i < 3; i++) dram.both_tick(10 + 10 * i);
+  dram.run(40);
+  dram.model().reset_controller();
+  dram.dram_tick(50);
+  dram.edge_in_reset(41, 60);
+  dram.run(70);
+  report("restart keeps the DRAM count", dram.model().dram_owed(5) == 4 && dram.model().owed(5) == 0 &&
+                                               dram.model().dram_ticks() == 4 && dram.model().violations() == 0,
+         "DRAM owed " + std::to_string(dram.model().dram_owed(5)) + ", block " + std::to_string(dram.model().owed(5)));
+
+  // REFpbs past the pull-in limit earn the DRAM nothing. The block's own pull-in limit is raised
+  // so that only the DRAM count is under test.
+  HbmTiming deep = HbmTiming::defaults();
+  deep.pullin_limit = 15;
+  Script pulled(deep);
+  pulled.model().dram_refresh = true;
+  for (int i = 0; i < 10; i++) pulled.row(64 * i, HBM_ROW_REFPB, 7);
+  pulled.run(700);
+  report("DRAM pull-in stops at the limit", pulled.model().dram_owed(7) == -8 && pulled.model().owed(7) == -10 &&
+                                                pulled.model().violations() == 0,
+         "DRAM owed " + std::to_string(pulled.model().dram_owed(7)));
+
+  // Until the first block reset a DRAM tick without the block's own is a harness fault.
+  rule_pair("dram_phase", [](Script& s, bool bad) {
+    s.model().dram_refresh = true;
+    s.tick(20);
+    s.dram_tick(bad ? 21 : 20);
   });
 }
 

@@ -56,6 +56,7 @@ TopBench::TopBench(const std::string& test_name, uint64_t test_seed)
     tickers.emplace_back(new HbmTickModel(&trefi, &hot_threshold, &hysteresis));
     deadline_tickers.emplace_back(new HbmTickModel(&trefi, &hot_threshold, &hysteresis));
     deadline_tickers.back()->fire_when_past = true;
+    dram_tickers_.emplace_back(new HbmTickModel(&dram_trefi_, &dram_threshold_, &dram_hysteresis_, 0));
   }
   for (int p = 0; p < kNumPorts; p++) hosts.emplace_back(new AxiHostAgent(p, &tlm, &rng));
   col_seen.resize(kNumPcs);
@@ -168,6 +169,15 @@ void TopBench::sample_outputs() {
   if (!rst_n) {
     for (int64_t& edge : recovered_edge_) edge = -1;
     for (bool& checked : recovery_checked_) checked = false;
+    if (keep_dram_refresh) {
+      dram_clock_edge();
+      for (int g = 0; g < kNumPcs; g++) {
+        HbmPcModel& model = *pcs[size_t(g)];
+        model.dram_refresh = true;
+        model.dram_edge(cycle);
+        if (dram_now_[g / kPcsPerStack]) model.dram_tick();
+      }
+    }
 
     // The first edges in reset let the reset synchronizer settle after a random start.
     if (++reset_cycles_ < 3) return;
@@ -205,6 +215,7 @@ void TopBench::sample_outputs() {
       deadline_now[s] = deadline_tickers[size_t(s)]->edge(tlm.regs.refresh_enable(), phy_ready[s], temp[s].value());
     }
   }
+  if (keep_dram_refresh) dram_clock_edge();
   for (int g = 0; g < kNumPcs; g++) {
     const int stack = g / kPcsPerStack;
     HbmRowCmd row;
@@ -225,6 +236,7 @@ void TopBench::sample_outputs() {
       strb = uint32_t(get_bits(top.hbm_wdata_strb, g * 32, 32));
     }
     HbmPcModel& model = *pcs[size_t(g)];
+    model.dram_refresh = keep_dram_refresh;
 
     // The recovery PREA is registered at the edge at which the tick counter stops being held
     // (Clock and reset), so it fixes the tick model's start on the block's own edge.
@@ -245,6 +257,7 @@ void TopBench::sample_outputs() {
     model.deadline_check = check_hot_deadline;
     model.pre_to_closed_legal = keep_hbm_state;
     if (deadline_now[stack]) model.deadline_tick();
+    if (keep_dram_refresh && dram_now_[stack]) model.dram_tick();
 
     if (row.valid && row.op == HBM_ROW_ACT) act_count[size_t(g)]++;
     if (row.valid && row.op == HBM_ROW_REFPB) refpb_total[stack]++;
@@ -303,6 +316,34 @@ void TopBench::sample_outputs() {
       std::memcpy(sample.rdata, words, 64);
     }
     hosts[size_t(p)]->sample(axi_pins_[p], sample, cycle);
+  }
+}
+
+// DRAM REFRESH CLOCK
+// It starts on the edge at which the block's tick counter first counts, so the two tick together
+// until a block reset.
+void TopBench::dram_clock_edge() {
+  for (int s = 0; s < kNumStacks; s++) {
+    const bool counting = rst_n && tickers[size_t(s)]->recovered() && tlm.regs.refresh_enable() && phy_ready[s];
+    if (!dram_running_[s] && counting) {
+      dram_running_[s] = true;
+      dram_trefi_ = trefi;
+      dram_threshold_ = hot_threshold;
+      dram_hysteresis_ = hysteresis;
+      for (int pc = 0; pc < kPcsPerStack; pc++) {
+        HbmPcModel& model = *pcs[size_t(s * kPcsPerStack + pc)];
+        model.dram_postpone_limit = timing.postpone_limit;
+        model.dram_pullin_limit = timing.pullin_limit;
+        model.dram_follow();
+      }
+    }
+
+    // A REF_TREFI or THERM_CTRL write moves the block's ticks away from the DRAM's.
+    const bool same_rate = trefi == dram_trefi_ && hot_threshold == dram_threshold_ && hysteresis == dram_hysteresis_;
+    if (dram_running_[s] && !same_rate) {
+      for (int pc = 0; pc < kPcsPerStack; pc++) pcs[size_t(s * kPcsPerStack + pc)]->dram_split();
+    }
+    dram_now_[s] = dram_tickers_[size_t(s)]->edge(dram_running_[s], dram_running_[s], temp[s].value());
   }
 }
 
@@ -385,6 +426,12 @@ void TopBench::assert_reset() {
       pc->reset_controller();
     } else {
       pc->reset();
+    }
+  }
+  if (!keep_hbm_state) {
+    for (int s = 0; s < kNumStacks; s++) {
+      dram_tickers_[size_t(s)]->reset();
+      dram_running_[s] = dram_now_[s] = false;
     }
   }
   for (auto& ticker : tickers) ticker->reset();
@@ -752,11 +799,17 @@ void TopBench::final_checks() {
   std::vector<std::string> first;
   for (auto& pc : pcs) {
     pc->finish(cycle);
-    if (!pc->violations()) continue;
-    violations += pc->violations();
+    uint64_t count = pc->violations();
+    for (const std::string& rule : expected_rules) count -= pc->rule_count(rule);
+    if (!count) continue;
+    violations += count;
     models++;
     for (const std::string& m : pc->messages()) {
-      if (first.size() < 6) first.push_back(m);
+      bool expected = false;
+      for (const std::string& rule : expected_rules) {
+        expected = expected || m.find(" " + rule + ": ") != std::string::npos;
+      }
+      if (!expected && first.size() < 6) first.push_back(m);
     }
   }
   if (violations) {

@@ -155,6 +155,17 @@ class TopBench {
   // postponement bound is also checked against it.
   bool check_hot_deadline = false;
   std::vector<std::unique_ptr<HbmTickModel>> deadline_tickers;
+  // The DRAM's own refresh clock, one tick model per stack. It starts at the first edge at which
+  // the block's tick counter counts and is never held after that, so its ticks go on through a
+  // block reset and its recovery. It keeps the REF_TREFI, THERM_CTRL and REF_LIMITS values of its
+  // start, and the HBM models check their DRAM owed counts against it (HbmPcModel::dram_refresh).
+  bool keep_dram_refresh = false;
+  bool dram_tick_now(int stack) const { return dram_now_[stack]; }
+  const HbmTickModel& dram_clock(int stack) const { return *dram_tickers_[size_t(stack)]; }
+  // Edge at which the tick counter of the stack left its reset recovery, -1 before.
+  int64_t recovery_edge(int stack) const { return recovered_edge_[stack]; }
+  // HBM model rules that the test expects to see broken. final_checks leaves them to the test.
+  std::vector<std::string> expected_rules;
   // Bursts in flight across an extent or owner write that revokes them may be answered DECERR and
   // their writes may or may not land.
   bool lenient_isolation = false;
@@ -188,6 +199,7 @@ class TopBench {
   void sample_outputs();
   void apply_register_side_effects(uint32_t addr);
   void traffic_cycle();
+  void dram_clock_edge();
 
   AxiDrive axi_pins_[kNumPorts];
   ApbPins apb_pins_;
@@ -199,6 +211,10 @@ class TopBench {
   uint32_t rdata_words_[kNumPcs][8];
   bool rdata_valid_[kNumPcs] = {};
   bool deadline_now[kNumStacks] = {};
+  std::vector<std::unique_ptr<HbmTickModel>> dram_tickers_;
+  bool dram_running_[kNumStacks] = {};
+  bool dram_now_[kNumStacks] = {};
+  int dram_trefi_ = 1560, dram_threshold_ = 192, dram_hysteresis_ = 16;
   static const int kResetSyncEdges = 2;
   int edges_out_of_reset_ = 0;
   // Edge at which each tick model left its reset recovery, -1 before, and the PCs whose recovery

@@ -609,9 +609,13 @@ void test_refresh_spread_p99(TopBench& tb, std::vector<std::string>& notes) {
 
 // RESET WITH THE DRAM LEFT RUNNING
 // The block is reset at a spread of offsets after a refresh tick, so banks are open or inside
-// tRFCpb at the reset, and the HBM models keep that state.
+// tRFCpb at the reset, and the HBM models keep that state. The DRAM owed counts are kept as well.
+// These resets come under traffic without the keep rule, so a DRAM count over its limit is
+// reported here and not failed. The counts must still agree with the block's up to the first reset.
 void test_reset_keeps_dram(TopBench& tb, std::vector<std::string>& notes) {
   tb.keep_hbm_state = true;
+  tb.keep_dram_refresh = true;
+  tb.expected_rules = {"dram_postpone"};
   const std::vector<uint64_t> offsets = {8, 20, 35, 50, 70, 120, 400, uint64_t(tb.rng.range(1, 1500))};
   int resets = 0;
   uint64_t open_at_reset = 0;
@@ -649,6 +653,11 @@ void test_reset_keeps_dram(TopBench& tb, std::vector<std::string>& notes) {
                   ", REFpb to an open bank " + std::to_string(message_count(tb, "REFpb to open")) +
                   ", ACT inside tRFCpb " + std::to_string(message_count(tb, "tRFCpb: ACT")) +
                   ", REFpb inside tRFCpb " + std::to_string(message_count(tb, "tRFCpb: REFpb")));
+  int dram_peak = INT32_MIN;
+  for (const auto& pc : tb.pcs) dram_peak = std::max(dram_peak, pc->dram_peak());
+  notes.push_back("highest DRAM owed count " + std::to_string(dram_peak) + " against a limit of " +
+                  std::to_string(tb.timing.postpone_limit) + ", " + rule_summary(tb, {"dram_postpone"}) +
+                  " without the keep rule");
 }
 
 // STACK TURNING HOT LATE IN A REFRESH PERIOD

@@ -41,6 +41,9 @@ and the block libraries and bound checkers are left out. `make gate` builds it t
 - After every reset the first command of each PC must be its recovery PREA, registered at the edge
   at which the tick model of its stack stops holding the tick counter (Clock and reset), so the
   tick model starts on the block's own edge.
+- Tests that set `keep_dram_refresh` run a second tick model per stack for the DRAM's own refresh
+  clock, which is not held by a block reset. The HBM models then check what each bank owes the
+  DRAM across block resets (doc/test_plan.rst, Reset with the DRAM kept).
 - The tables are programmed over APB before traffic. Every APB write and read is checked against
   the register model, including refused writes.
 - Host agents insert random gaps on AW, W and AR, drop RREADY and BREADY at random, send W beats
