@@ -11,8 +11,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
 
    * - issue
      - reason
-   * - The PC scheduler with its refresh slice is 10,583 cells against the 6,000 target.
-     - Idle row close took it from 10,074 to 10,583 cells, and the build with IDLE_CLOSE 0, where every idle-close term is a constant, maps to 10,363, so the option costs between 220 and 509 cells and the rest is mapping variation that we could not explain (an equivalence check of that build against the RTL before the change did not finish). Before idle close, this was the fourth structure (14,727, then 11,641, then 8,937, then 10,211, 10,271 after the aged PRE was freed from the bank-group ACT spacings, and 10,074 after tRCD was ended by the newest ACT of each bank, a change that mapped 64 cells larger in the timing unit alone, so the drop is mapping variation). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,125 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. ``doc/architecture.rst`` has the budget with each part measured.
+   * - The PC scheduler with its refresh slice is 10,631 cells against the 6,000 target (``make synth-pc``).
+     - The refresh timers counting up as ages took it from 10,583 to 10,631 cells. Idle row close took it from 10,074 to 10,583 cells, and the build with IDLE_CLOSE 0, where every idle-close term is a constant, maps to 10,363, so the option costs between 220 and 509 cells and the rest is mapping variation that we could not explain (an equivalence check of that build against the RTL before the change did not finish). Before idle close, this was the fourth structure (14,727, then 11,641, then 8,937, then 10,211, 10,271 after the aged PRE was freed from the bank-group ACT spacings, and 10,074 after tRCD was ended by the newest ACT of each bank, a change that mapped 64 cells larger in the timing unit alone, so the drop is mapping variation). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,112 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. ``doc/architecture.rst`` has the budget with each part measured.
    * - p99 read latency with hot refresh at partial load is 27% above refresh off at half load, 34% at 0.4 load and 16% at 0.7 load in the large build, and 17% at 0.4 load in the small build, against the 15% target.
      - This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in ``dv/known_failures.txt``. In the small build perf_half_p99 passes (112 against 99 cycles, +13.1%) and the 0.7 point of refresh_spread_p99 passes (+5.8%). Its 0.4 point is 17.0% above on the listed seed, which passed before the router window (+13.3%), but on seeds 1 to 9 it was 15.6% to 20.7% before the window and 10.9% to 19.3% with it, so small.refresh_spread_p99 is listed too. The p99 pairs run with open page. Idle row close lowers p99 with refresh off more than with refresh on (small build: perf_half_p99 +19.5% and refresh_spread_p99 +31.2% and +18.1% with it on), so it does not help this target.
    * - The small build sustains R 0.735 and 0.741 and W 0.367 and 0.370 beats per cycle on its two ports at full load with hot refresh and idle row close on, against the 0.9 and 0.45 target.
@@ -73,10 +73,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - No formal harness reads them, so the proofs of the scheduler, ingress and migration do not assert the age matrix order, the FIFO order or the RAM port rule. The benches drive the temperature inputs on the clock, so ``hbc_sync_chk`` checks only the latency and the reset value, and a code that comes out as a mix of old and new bits is left to the rebalancer's agreement filter.
    * - The block does not check that the slots of a table are distinct or that regions do not overlap.
      - Two entries that name one slot, or two regions that share slots, make their lines share DRAM locations. The interface specification (Address mapping) gives the results as undefined, and only a migration's start check refuses a staging table whose entries share a slot.
-   * - A TIM_RREFD or TIM_RFCPB write while a refresh timer runs shortens the other register's spacing.
-     - sched_retime_rrefd and sched_retime_rfcpb fail on it on seeds 0 to 8 of both builds and are listed in ``dv/known_failures.txt``. Raising tRREFD above tRFCpb lets the refreshed bank take an ACT 4 to 19 cycles after its REFpb with tRFCpb at 20, and a TIM_RFCPB write lets the next REFpb come 22 to 56 cycles after the last with tRREFD at 60. The shared refresh timer is loaded with max(tRFCpb, tRREFD) at the REFpb and compared with limits derived from the registers in force (``doc/architecture.rst``, Shared timing), which a write moves under a running timer. sched_retime_mix leaves both registers out.
    * - Timing writes with commands in flight are checked at the spacings the tests aim at.
-     - Each sched_retime test writes its register just after a command that starts a spacing of it, and on seeds 0 to 8 of both builds at least 18 of 32 raises and 18 of 32 lowerings landed inside a running spacing in every passing test. The rule that a spacing starting from edge n + 2 takes the new value is exercised only where such a command comes soon after the PHY returns. A copy of the bench wrapper that gave the scheduler every timing value 3 cycles late was caught by the tRP, tRAS, tRC, tWR and tRTP tests in the small build, and passed those of tRCD, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tWTR_S, tWTR_L, tRTW and tRFCab and sched_retime_mix. Effects of one register's write on the spacings of the others are looked for by sched_retime_mix only. There a register can land no write in a run, and tRAS, tRC and tFAW landed at most 4 times each way on seeds 0 to 8 of both builds, because random starting values seldom let them hold a command.
+     - Each sched_retime_<register> test writes its register just after a command that starts a spacing of it, and on seeds 0 to 8 of both builds at least 18 of 32 raises and 18 of 32 lowerings landed inside a running spacing in every one of them. The rule that a spacing starting from edge n + 2 takes the new value is exercised only where such a command comes soon after the PHY returns. A copy of the bench wrapper that gave the scheduler every timing value 3 cycles late was caught by the tRP, tRAS, tRC, tWR and tRTP tests in the small build, and passed those of tRCD, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tWTR_S, tWTR_L, tRTW, tRFCpb, tRFCab and tRREFD and sched_retime_mix. Effects of one register's write on the spacings of the others are looked for by sched_retime_mix only. There a register can land no write in a run. On seeds 0 to 8 of both builds tRAS, tRC and tFAW landed at most 4 times each way, because random starting values seldom let them hold a command, and tRFCpb and tRREFD at most 5 and 2 times.
    * - The small build's migration test moves 4 buckets, and its host bandwidth loss is close to its bound.
      - top_mig_small_rate_cap moves 4 buckets where the large build moves 6, because the spare entries of a one-stack table allow no more. Before the router window it lost W 0.090 beats per cycle against the 0.10 bound on its seed, and 0.002 to 0.074 on seeds 2 to 4 (not in the list). With the window it loses R 0.068 and W 0.052 on its seed.
    * - The PCs of a stack can issue their first REFpbs together after reset.
