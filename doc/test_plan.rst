@@ -513,8 +513,8 @@ the limit, with no wait. Its recovery is longer than a hot tick period, so the t
 dram_postpone on that PC before its recovery PREA and leaves the rule out of the final checks.
 
 The keep-rule tests take about 620,000 cycles each, so the suite runs them in the small build
-only. The results below are from their listed seeds, and reset_keep_rule_hot was also run once in
-the large build.
+only. The results below are from their listed seeds, and both were also run once in the large
+build. These runs were made before the refresh timers became ages.
 
 .. list-table::
    :header-rows: 1
@@ -549,6 +549,11 @@ the large build.
      - 621,304
      - 8, -7, 3
      - 3
+   * - reset_keep_rule_normal
+     - large
+     - 640,247
+     - 8, -8, 1
+     - 2
 
 Scheduler unit bench
 ~~~~~~~~~~~~~~~~~~~~
