@@ -80,8 +80,21 @@ without touching memory.
 The read tracker has 128 entries, one per outstanding line. Its index is the tag that travels with
 the line and the slot address in a 128 x 512 reorder RAM. Every outstanding read owns its slot, so
 returning data is always accepted and R backpressure stays inside the port. Same-ID reads are linked
-in arrival order, and each cycle the oldest entry whose data has landed and whose same-ID
-predecessors have gone is sent.
+in arrival order. An entry is ready once its data has landed and its same-ID predecessors have gone,
+and each cycle one ready entry can send a beat.
+
+The R pick scans the ready entries upward from the last winner and wraps around. The winner keeps
+the pick until its last beat, so a segment's beats leave together, and the scan then starts just
+past it. The scan start moves only to a winner, so it never passes a ready entry, and a ready entry
+waits for at most one segment of each of the other 127 entries. A burst answered with an error at
+decode keeps all of its up to 256 beats in one entry, so the wait is at most 127 x 256 beats plus
+the four already picked into the R pipeline and queue, which is the bound of Responses and order in
+the interface specification. A segment of an INCR or WRAP burst that reaches memory has at most 64
+beats, and a FIXED burst keeps every beat in one line, so its one segment can have up to 256.
+The tracker checker asserts both the segment and the beat bound. The cost is that an entry whose
+data lands after the scan has gone by waits for the round, also behind younger entries. With
+full-line reads a round is one beat per ready entry, and the p99 figures of the small build moved
+by one or two cycles.
 
 B is sent in AW order once every line of the burst has been admitted to a PC queue, because from
 there on the PC queue keeps same-line order. A line that the map rejects comes back as an error
@@ -89,9 +102,7 @@ completion, so every line completes.
 
 As built, the port accepts four W beats ahead of their AW and keeps 64 write bursts between AW and B.
 A line request reaches the map three cycles after its address handshake, and R leaves four cycles
-after the line's data lands. The R pick rotates from just past the youngest entry, which is close
-to oldest first but not exact (an old entry that the allocator skipped can lose to a younger one).
-Protocol errors are checked before isolation, so SLVERR wins over DECERR.
+after the line's data lands. Protocol errors are checked before isolation, so SLVERR wins over DECERR.
 
 Address map
 -----------
@@ -153,9 +164,11 @@ occupancy, which covers every window entry and the output register.
 
 The router checker counts, per channel, the cycles in which the channel holds a request and none
 of its requests is admitted (blocked), and those in which its input is offered a request it does
-not take (backpressure), and prints both at the end of a run. The figures below are from the hot
-run of perf_full with open page (seed 101). The figures before the window come from the RTL before
-it with only the counting added, in a copy outside the repository.
+not take (backpressure). It prints both at the end of a run, with the longest wait of a head and,
+for a write channel, the number of heads admitted urgent and of those whose wait it could not
+check (see Write wait bound). The figures below are from the hot run of perf_full with open page
+(seed 101). The figures before the window come from the RTL before it with only the counting
+added, in a copy outside the repository.
 
 .. list-table::
    :header-rows: 1
@@ -190,6 +203,49 @@ A small-build read channel must be admitted about 0.9 times per cycle, because b
 to the one stack, so the window recovers little there. Its PC queues run near full, and a read
 channel has no admissible entry in about a fifth of the cycles. Deeper windows were tried on a
 copy (see the known issues) and not kept, because they cost far more area than they returned.
+
+Write wait bound
+~~~~~~~~~~~~~~~~
+
+Round robin alone does not bound a write head in cycles. A write head can request only in cycles in
+which its PC has a credit, and it can lose the lane in each of them to writers whose PCs have one.
+The lane grant then passes on with no allocation, so the lane arbiter never counts the loss. In the
+case that showed it, port 0 writes one line to PC 0 of the small build, whose queue a read stream
+keeps full, while port 1 and the migration engine stream writes to PC 8, the other PC of lane 0. PC
+8 drains one entry every 4 cycles and PC 0 one every 8. The lane grant alternates between port 1 and
+the engine, and PC 0's credit always comes in a cycle in which the engine holds the lane, so the
+read takes it. The write was not admitted in 100,000 cycles while the other channels were admitted
+37,500 times.
+
+We therefore let a write head count the cycles in which its PC has a credit and it is not admitted.
+After 32 of them the head is urgent. While a lane has an urgent head, the lane arbiter sees only the
+urgent heads, and the one it grants keeps the grant also in cycles in which its PC has no credit.
+The lane arbiter's priority moves only when a pool entry is taken, so before the holder is admitted
+the grant can pass only to an urgent head above the last winner, and each other write channel
+takes it at most once. An urgent head is not passed by its second entry. Nothing else then takes the
+lane's pool entries, so the pool offer stays up once it is up, and the head asks its PC in every
+cycle with a credit, where round robin lets at most one request of each read channel go first. A PC
+with no credit at all makes no head urgent, because the count stops with the credits. A PC whose
+queue still has room keeps its credits while its lane's pool is full, though, so in the large build,
+where the 16 pool lines of a lane are fewer than its four queues hold, a write head can become
+urgent during a PHY stall or the bring-up (known issues). With N_W write channels and N_C channels per router, a write head
+is admitted within W cycles as long as no PC of its lane keeps a zero credit count for more than G
+cycles and the lane's pool offer is never down for more than P cycles::
+
+    W = 32 (G + 1) + (2 N_W - 1) (P + (N_C / 2 + 1) (G + 1))
+
+The first term is the time to become urgent. An urgent head that holds the lane is admitted within
+the last bracket, and before its turn each other writer of the lane can be admitted once and can
+take the lane from the holder once, when it becomes urgent itself. The router checker measures both
+gaps and checks the bound with G and P at 64 (3,700 cycles in the small build and 6,166 in the
+large) for every head whose gaps stayed within them. The router testbench (``dv/router``) checks it
+for the gaps it measures.
+
+In the small build's router tests of ``dv/top`` and ``dv/top_mig`` and its perf_full the checker
+counted no urgent head, so the rule does not act there, and the small build's perf_full figures
+above and in the known issues are unchanged. With ``syn/synth_unit.sh`` the rule maps to 190 more cells in the
+small build (44,330) and 417 more in the large (83,851), and the large build's router keeps
++394.3 ps of setup slack at 400 MHz.
 
 Pseudo-channel scheduler
 ------------------------
@@ -766,10 +822,22 @@ buffering, as before (857 BUFx2 cells against 659).
      - 1,649
      - 774
      - +847.9
+   * - refresh timers as ages compared with the spacings in force
+     - 10,631
+     - +48
+     - 1,650
+     - 843
+     - +693.6
 
 With IDLE_CLOSE 0 every idle-close term is a constant and the flop count is that of the row
 before, yet the scheduler maps 289 cells larger. We read those cells as mapping variation of the
 kind noted above, so idle close costs between 220 and 509 cells.
+
+The refresh timer row adds the flop of the late free test, and the three derived refresh values
+become the register values. Its worst path starts at tRFCpb (``sched_timing`` bit 21, with the 20%
+input delay), which now reaches the bank readiness through the age compares, and ends at a row
+command register. Mapped alone the timing unit is 2,112 cells against 2,125 before, so the 48 more
+cells of the whole scheduler come from the mapping, mostly as fan-out buffers.
 
 The second lever also moves the enqueue a cycle later, so a request enters its queue one cycle
 after its enqueue handshake. The enqueue register counts as queued for the refresh slice and is
@@ -955,15 +1023,28 @@ Shared timing
 
 The activate history (four ages of 6 bits, banks of 4 and the marks), the column, write and read
 ages and their checks work as before, with the derived spacings. Two shared refresh timers hold
-tRFCpb and tRFCab, each a 10-bit down-counter and a 4-bit bank, plus one bit that marks timer 0 as
-holding a REFab.
+tRFCpb and tRFCab, each a 10-bit age and a 4-bit bank, plus one bit that marks timer 0 as holding a
+REFab. An age starts at two, like the other ages, counts up and saturates at 1,023. A timer is free
+once its age is at least tRFCpb and tRREFD, or tRFCab while it holds a REFab.
 
-* REFpb loads a free timer with refpb_hold and the bank. The bank is not row-ready while the
-  timer is above refpb_open, so it is held for tRFCpb only, even when tRREFD is longer.
-* REFpb needs a free timer and every busy timer at or below refpb_gap, which keeps tRREFD. The
-  timers use the same convention as the other counters, in which a wait is done at two.
-* REFab needs both timers free. It loads timer 0 with tRFCab and sets the REFab bit, which blocks
-  both buses until the timer is done.
+* REFpb starts a free timer and loads its bank. The bank is not row-ready while the age is below
+  tRFCpb, so it is held for tRFCpb only, even when tRREFD is longer.
+* REFpb needs a free timer and every timer at least tRREFD old, which keeps tRREFD.
+* REFab needs both timers free. It starts timer 0 and sets the REFab bit, which blocks both buses
+  until the age reaches tRFCab.
+
+The ages are compared with the spacings in force rather than loaded with them, so a timing write
+moves the end of a running spacing to the new value. After a lowering the spacing ends once the age
+reaches the new value, at once if it is already past, and after a raise it runs on to the new value.
+No spacing is therefore shorter than the smaller of the two, as the interface specification requires
+(Refused writes). The saturation at the largest tRFCpb and tRFCab keeps a timer that has stood idle
+free whatever is written, and a raise can bring back only a timer whose command lies within the new
+value.
+
+The free test is also made one cycle late, in one flop. A REFpb takes timer 0 if timer 0 was free
+in the cycle the REFpb was decided, and timer 1 otherwise. Testing timer 0 in the cycle of the
+REFpb would let a raise that lands in between make both timers look busy and send the REFpb to
+timer 1 while its bank is still inside tRFCpb. ``sched_retime_refpb_timer`` aims at this case.
 
 Two timers cap the REFpbs in flight at two. Pacing keeps the slice below that at the test values
 (tRFCpb of 64 against a pace of 48 cycles while hot). If registers are set so that pacing asks for
@@ -977,7 +1058,7 @@ Derived values
 
 These values are the same for every PC. ``hbc_sched_derive`` computes them once from the timing
 registers, which are locked while any PHY is ready, and sends them registered
-(``hbc_sched_timing_t``). Every spacing other than the refresh timers is clamped to 6 bits.
+(``hbc_sched_timing_t``). Every spacing other than tRFCpb and tRFCab is clamped to 6 bits.
 
 .. list-table::
    :header-rows: 1
@@ -1012,18 +1093,12 @@ registers, which are locked while any PHY is ready, and sends them registered
    * - rtw
      - 6
      - tRTW
-   * - refpb_hold
-     - 10
-     - max(tRFCpb, tRREFD)
-   * - refpb_gap
-     - 10
-     - refpb_hold - tRREFD + 2, at most 1,023
-   * - refpb_open
-     - 10
-     - refpb_hold - tRFCpb + 2
-   * - rfcab
-     - 10
-     - tRFCab
+   * - rrefd
+     - 6
+     - tRREFD
+   * - rfcpb, rfcab
+     - 10 each
+     - tRFCpb, tRFCab
 
 The module also sends ``age_tick`` and ``recovered``. It sits once in ``hbc_top``, outside this
 budget, and its registers reset to all ones, so nothing can issue early in the first cycle after

@@ -10,7 +10,12 @@ confirm each case, and the RTL was fixed after them. Rows 33 to 36 come from a r
 small-build throughput change (the router window and idle row close) by a reviewer who had the
 requirements, the plan and the specification, before that RTL was written. Row 37 was found in the
 specification itself, when its Address mapping section was checked against the requirement that no
-host reaches another host's extent, with the RTL at hand. The last column names the
+host reaches another host's extent, with the RTL at hand. Row 38 comes from working the router's
+write wait, which was listed as a known issue, through a concrete case on the RTL, and the RTL was
+fixed after it. Row 39 comes from an analysis of the read tracker's R pick, made with the RTL and
+the tracker bench at hand. Rows 40 to 43 come from a review of the plans of rows 38 and 39 by a
+reviewer who had the requirements, the plan, the specification and the two changes to them, and no
+RTL. The last column names the
 test or run that covers the finding. Test names are those printed by ``make test`` unless a make target is named.
 
 .. list-table::
@@ -76,12 +81,12 @@ test or run that covers the finding. Test names are those printed by ``make test
      - A scheduler with per-bank open-row registers and per-entry age counters comes to about 7,000 cells against 6,000.
      - high
      - An open bit per bank, a new entry's row hit inferred from queued hit entries, and one age counter for the oldest entry.
-     - ``make synth-pc``: 10,583 cells, target missed, listed as a known issue
+     - ``make synth-pc``: 10,631 cells, target missed, listed as a known issue
    * - 12
      - Stage 2 held the lane's cross-PC round-robin and its grant fan-out, about 2.75 ns against 2.5 ns.
      - high
      - The lane arbitrates on registered stage-1 candidate flags and returns a registered grant that stage 2 only ANDs in.
-     - ``make synth-pc``: +847.9 ps at the slow corner, and ``make synth`` +406.8 ps over every unit
+     - ``make synth-pc``: +693.6 ps at the slow corner, and ``make synth`` +406.8 ps over every unit
    * - 13
      - Under uniformly random reads the share that finds its bank refreshing equals the refresh duty (about 8% at the hot rate with HBM3-class tRFCpb), so at light load p99 rises by about 20% to 30%.
      - high
@@ -138,7 +143,7 @@ against the RTL of that time. The last column names what covers it now.
      - The scheduler area budget gave the per-bank state 960 cells. Sixteen 6-bit counters with their loads alone map to 934, so the line was about 260 cells low, and the whole structure came to about 7,800 cells against the 6,000 requirement.
      - high
      - The split was corrected. No structure that keeps every feature and resets all control state was found under 6,000, so the target is listed as missed.
-     - ``make synth-pc`` (10,583 cells)
+     - ``make synth-pc`` (10,631 cells)
    * - 21
      - A host holds RREADY low and sends 140 one-line reads. The interface text held AR until every line of the burst had a tracker entry, so it promised 128 AR handshakes. The port took 135, because three bursts wait in the AR FIFO and the decode register ahead of the tracker, and a line's entry is freed once its beats are in the four-beat R output queue.
      - low
@@ -158,7 +163,7 @@ against the RTL of that time. The last column names what covers it now.
      - The open-row and batch parts of the scheduler were budgeted at 850 cells. An independent recompute from prototypes of each part in this flow found about 1,310, because the enqueue open-row check and the ACT row compare cost 1.5 to 1.8 times their calibration sums in context, and found that the levers listed (binary bank compares, the enqueue registered a cycle later, a duplicated pick register) cannot bring the structure under 6,000 cells.
      - high
      - The budget section was corrected to the measured figures. The target stays listed as missed, with the queue, age matrix and selection as the part that holds it up.
-     - ``make synth-pc`` (10,583 cells)
+     - ``make synth-pc`` (10,631 cells)
    * - 25
      - The oldest entry is an aged miss of bank b and younger aged hits of b keep arriving. Stage 2 prefers a column command, so each time b is ready for a row command an aged hit takes the column bus, and in the next cycle b is masked by that command. With the age cap at 48 or less and refresh off the oldest entry never issues, and with refresh on it waits for the forced refresh.
      - high
@@ -218,9 +223,39 @@ against the RTL of that time. The last column names what covers it now.
      - The idle-close logic sits in all 64 scheduler instances of the large build, whose scheduler already misses its area target.
      - low
      - Counted in the scheduler's area, and the build parameter IDLE_CLOSE leaves it out. Both shipped builds keep it, because the register field is part of the interface.
-     - ``make synth-pc``: 10,583 cells with idle close, 10,363 with IDLE_CLOSE 0, against 10,074 before
+     - ``make synth-pc``: 10,583 cells with idle close, 10,363 with IDLE_CLOSE 0, against 10,074 before, all three on the RTL before the refresh timers became ages (10,631 with them)
    * - 37
      - Port 0's lines to region 0 wait in the map behind a full PC queue when software disables region 0 and at once writes its REGION_STACK_BASE and TABLE entries to point at region 2, which holds port 1's data. The disable completed in its first access cycle, so a line still in stage 3 took the new stack base in stage 4 and was written into region 2's slots. The specification left this to an extra EXTENT or OWNER write by software.
      - high
      - A REGION_CFG write that disables an enabled region raises the isolation hold from its setup phase, like an EXTENT or OWNER write, and every write is taken only in the access cycle with PREADY high. The region therefore stays enabled until every line in flight is in its PC queue, and no line in flight reads a disabled region's configuration. Mapped alone in the small build, hbc_regs_isolation grew from 6,061 to 6,106 cells and hbc_regs_regions from 4,399 to 4,404.
      - region_disable_rewrite (both builds). Run on the RTL before the fix, it failed in the small build on seeds 315, 1 and 2 with 6 or 7 WRs in region 2's slots and port 1's data overwritten. Also the register bench's region_fence and assertions a_disable_held, a_enable_not_held, a_disable_drained, a_fence_waits and a_region_fenced
+   * - 38
+     - Port 0 writes one line to PC 0 of the small build, whose queue a read stream keeps full, while port 1 and the migration engine stream writes to PC 8, the other PC of lane 0. PC 8 drains every 4 cycles and PC 0 every 8. The lane grant alternates between port 1 and the engine, and PC 0's credit always comes while the engine has the lane, so the read takes it. The write waited without bound (100,000 cycles in the router testbench) while the rest of the block ran, because a lane grant whose PC has no credit passes on with no allocation and the lane arbiter never counts the loss.
+     - high
+     - A write head that has let 32 credits of its PC go is urgent. A lane with an urgent head serves urgent heads only, the granted one keeps the grant through cycles without a credit, and an urgent head is not passed. The head is then admitted within the bound of the Stack router section of the architecture while the lane's credits and pool offers come back within its gaps. The rule costs 190 cells in the small build and 417 in the large.
+     - router_large_write_starve and router_small_write_starve (every phase of the two drains). Run on the RTL before the fix, both failed at phase 0. Also router_large_random_bound and router_small_random_bound and assertions a_write_wait, a_urgent_reserve, a_urgent_flag and a_urgent_not_passed
+   * - 39
+     - The R pick scanned from just past the youngest allocation, and the allocator skips occupied slots, so it can pass an entry that is ready and waiting, such as a run of ready segments in front of the only free slot. The entry then waits behind everything allocated since, and it can be passed again on a later lap. The bound we could show was 128 x 127 / 2 segments (2,080,768 beats), because the slot that each pass lands in stays occupied until the entry is sent. In the tracker bench with a periodic RREADY, one entry waited through more than 127 other segments by cycle 623.
+     - medium
+     - The pick scans from the last winner, which keeps it until its last beat, so the scan start never passes a ready entry. A ready entry waits for at most 127 segments and 32,516 R handshakes, and a segment's beats are no longer split by another segment, which the interface specification now states. An entry whose data lands after the scan has gone by still waits behind younger entries, for at most one round (known issues).
+     - ingress_rd bench (both builds). With the old pick full_lines and narrow_mix failed the segment rule and rready_periodic stopped on the 127-segment assertion, and with that assertion off every test of the bench failed the segment rule. Also the assertions pick_wait_runs and pick_wait_beats, cover point cov_pick_past_older, formal_ingress_rd_order and formal_ingress_rd_free
+   * - 40
+     - Large build, PHY low or bring-up. Port 2's 16 writes to PC 8 take every pool line of lane 0. A write head of port 0 to PC 0, whose queue has room, has a credit in every cycle but no pool offer, so it counts 32 misses and turns urgent, against the plan's sentence that a PHY stall makes no head urgent. Reads then fill PC 0, and once the PHY is back a write to the empty PC 16 of the same lane waits until PC 0 frees an entry.
+     - low
+     - No RTL change. Counting only cycles with a pool offer as well would let a head lose every chance unseen in a lane whose pool refills as fast as it drains, which is the wait the rule removes. The wait is bounded by PC 0's column commands once the PHY is back. The plan, the RTL comment and the known issues now say so, and the small build cannot reach it.
+     - None. Listed in the known issues
+   * - 41
+     - The plan said the granted urgent head keeps the lane until it is admitted, while its bound let each other writer take the lane from the holder once. With the first reading applied to the RTL a newly urgent head could take the grant whenever it came up.
+     - low
+     - The lane arbiter's priority moves only when a pool entry is taken, so before the holder is admitted the grant can pass only to an urgent head above the last winner, and each other write channel takes it at most once. The plan now states that rule, which the bound already counted.
+     - router_large_random_bound and router_small_random_bound, assertion a_write_wait
+   * - 42
+     - The plan said a segment of a legal burst that reaches memory has at most 64 beats. A FIXED read of ARSIZE 6 and ARLEN 255 is not among the refused bursts, keeps every beat in one line and is one segment of 256 beats, so a wait bound built on 64 beats would fail on it.
+     - low
+     - The plan now says so. The bound of the specification and the tracker checker already count 256 beats per entry.
+     - Assertion pick_wait_beats. No test sends a FIXED read longer than 16 beats (known issues)
+   * - 43
+     - Large build. Port 2 fills PC 8 with 16 writes, which take every pool line of lane 0, and PC 8 enters a forced refresh. Port 0's write line to the empty PC 0 is the only line in flight, and software makes an OWNER write. The line waits for a pool line for tRFCab and more, although the specification promised completion by the 8th access cycle when every line in flight goes to a PC with an empty queue.
+     - low
+     - The specification's bounded case now also needs a free line in the write pool of each write line's lane, and its list of what the fence waits for names the pool.
+     - fence_loaded (the bounded case with idle PCs and free pools). The case with a full pool is not run

@@ -11,14 +11,14 @@ weaknesses we know of, each with its reason. A listed failing test is named in
 
    * - issue
      - reason
-   * - The PC scheduler with its refresh slice is 10,583 cells against the 6,000 target.
-     - Idle row close took it from 10,074 to 10,583 cells, and the build with IDLE_CLOSE 0, where every idle-close term is a constant, maps to 10,363, so the option costs between 220 and 509 cells and the rest is mapping variation that we could not explain (an equivalence check of that build against the RTL before the change did not finish). Before idle close, this was the fourth structure (14,727, then 11,641, then 8,937, then 10,211, 10,271 after the aged PRE was freed from the bank-group ACT spacings, and 10,074 after tRCD was ended by the newest ACT of each bank, a change that mapped 64 cells larger in the timing unit alone, so the drop is mapping variation). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,125 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. ``doc/architecture.rst`` has the budget with each part measured.
-   * - p99 read latency with hot refresh at partial load is 27% above refresh off at half load, 34% at 0.4 load and 16% at 0.7 load in the large build, and 17% at 0.4 load in the small build, against the 15% target.
-     - This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in ``dv/known_failures.txt``. In the small build perf_half_p99 passes (112 against 99 cycles, +13.1%) and the 0.7 point of refresh_spread_p99 passes (+5.8%). Its 0.4 point is 17.0% above on the listed seed, which passed before the router window (+13.3%), but on seeds 1 to 9 it was 15.6% to 20.7% before the window and 10.9% to 19.3% with it, so small.refresh_spread_p99 is listed too. The p99 pairs run with open page. Idle row close lowers p99 with refresh off more than with refresh on (small build: perf_half_p99 +19.5% and refresh_spread_p99 +31.2% and +18.1% with it on), so it does not help this target.
+   * - The PC scheduler with its refresh slice is 10,631 cells against the 6,000 target (``make synth-pc``).
+     - The refresh timers counting up as ages took it from 10,583 to 10,631 cells. Idle row close took it from 10,074 to 10,583 cells, and the build with IDLE_CLOSE 0, where every idle-close term is a constant, maps to 10,363, so the option costs between 220 and 509 cells and the rest is mapping variation that we could not explain (an equivalence check of that build against the RTL before the change did not finish). Before idle close, this was the fourth structure (14,727, then 11,641, then 8,937, then 10,211, 10,271 after the aged PRE was freed from the bank-group ACT spacings, and 10,074 after tRCD was ended by the newest ACT of each bank, a change that mapped 64 cells larger in the timing unit alone, so the drop is mapping variation). The open row of every bank, the ACT compare across the queue that replaced the row links, the per-bank precharge rule and the oldest-request rules added about 1,300 cells, and the two levers that paid (binary bank compares, the enqueue registered a cycle before the queue) took back about 560. Mapped alone the timing unit is 2,112 cells and the refresh slice 860, so the queue, age matrix, selection and glue are over 6,000 by themselves. An independent recompute of the new parts' budget came to the same conclusion. ``doc/architecture.rst`` has the budget with each part measured.
+   * - p99 read latency with hot refresh at partial load is 27% above refresh off at half load, 34% at 0.4 load and 16.5% at 0.7 load in the large build, and 18% at 0.4 load in the small build, against the 15% target.
+     - This is the refresh-duty floor of the design review (finding 13). About 8% of reads find their bank in tRFCpb. The half-load figure was 21% and the 0.7 point was met before the open-row hits and the per-bank precharge rule went in. The large build's perf_half_p99 and refresh_spread_p99 fail on it and are listed in ``dv/known_failures.txt``. Its 0.7 point got worse, from 15.6% (104 against 90 cycles) as listed before the R pick from the last winner to 16.5% (106 against 91) with it, but the large build was not run with the earlier pick on the same tree, so the share of the pick in that change was not measured. In the small build perf_half_p99 passes (112 against 100 cycles, +12.0%) and the 0.7 point of refresh_spread_p99 passes (+5.7%). Its 0.4 point got worse with the R pick from the last winner, from 17.0% to 18.2% above (104 against 88 cycles) on the listed seed, which passed before the router window (+13.3%), but on seeds 1 to 9 it was 15.6% to 20.7% before the window and 10.9% to 19.3% with it, so small.refresh_spread_p99 is listed too. The p99 pairs run with open page. Idle row close lowers p99 with refresh off more than with refresh on (small build: perf_half_p99 +19.5% and refresh_spread_p99 +31.2% and +18.1% with it on), so it does not help this target.
    * - The small build sustains R 0.735 and 0.741 and W 0.367 and 0.370 beats per cycle on its two ports at full load with hot refresh and idle row close on, against the 0.9 and 0.45 target.
      - small.perf_full fails on it and is listed in ``dv/known_failures.txt``. Its p99 at full load is met. Two changes were built and measured, and a third was tried. Before them the rates were R 0.622 and 0.660 and W 0.311 and 0.329. The router window (two admissible entries and a skid register per channel) gave R 0.689 and 0.693 with open page, and idle row close took that to 0.735 and 0.741. Each small-build read channel carries both ports' reads to the one stack, so it must be admitted about 0.9 times per cycle, and with 8 PCs per port each 8-entry queue carries twice the large build's load. With the window and idle close, the router checker still counts a read channel blocked in 27% of cycles, and a probe on a copy of the RTL found no admissible entry in about 19% of cycles (both window entries at PCs whose queues are full) and a lost PC arbitration in about 8%. A window of 3, 4 and 8 entries, built on a copy and not shipped, gave R 0.757 to 0.768, 0.781 to 0.787 and 0.800 to 0.807 with idle close, and the depth-4 router mapped to 66,185 cells against 44,140, so the window stays at two. Write watermarks from 2 to 8 and longer write batches gave no gain, and even with tRCD, tRP, tRAS, tRC, tRTW and tWTR at their minimum the rate stayed near 0.82 (probes on copies). The remaining limit is the service rate of the 8-entry schedulers at twice the large build's load per PC, and a faster scheduler was not built.
-   * - After a block reset the refresh credits restart at zero, so the DRAM's refresh allowance is not kept across a block reset.
-     - The DRAM is not reset, and the block cannot know what it owed before the reset. Refreshes owed then, and those of the reset and its 1,024 recovery cycles, are not paid back, so a bank can pass its postponement allowance and data kept in the DRAM across a block reset can lose its retention margin.
+   * - A block reset keeps the DRAM's refresh allowance only after software has idled the block for N cycles, 1.5 ms at the reset values, and not at all at a REF_TREFI below 1,026 or at 0 or 1 modulo 32.
+     - The owed counts restart at 0, and the recovery alone (1,026 cycles) is longer than the hot tick period, so every bank must be pulled in by K refreshes at the reset (3 at the reset values). Pull-ins are paced like every unforced REFpb, so an idle PC gains only T / P - 16 refreshes per tick period on its ticks, and none where REF_TREFI modulo 32 is 0 or 1. Below 1,026 the pace period is under 32 cycles or gives no gain. The interface specification (Reset with the DRAM kept) gives the rule and its limits, and N, K, the 1.5 ms and these REF_TREFI values are computed from its formulas with the register reset values. A shorter wait needs faster pull-in in an idle PC, an RTL change to the pace that was not made. Restarting the credits at the postponement limit would not remove the wait, because at the hot rate a bank at its limit at the reset passes it during the recovery. reset_keep_rule_hot and reset_keep_rule_normal put one bank at the limit when traffic stops, so a start with every bank of a PC at the limit, which no test sets up, is covered by the derivation only. The bound takes the temperature as steady from the reset to the first refreshes after it, and a change in that interval was not analysed. Without the rule, reset_keeps_dram sees real owed counts up to 13 against the limit of 8 in both builds.
    * - With a tick period under 8 x tRFCpb more forced REFabs occur.
      - The two shared refresh timers allow two REFpbs in flight per PC.
    * - A bank that a row-hit stream keeps busy is refreshed only by forced REFabs, which stop the whole PC for tRFCab.
@@ -46,7 +46,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - Equivalent mutants are proved with the equivalence passes of Yosys and a SymbiYosys miter, not with eqy or mcy, which the requirements name.
      - eqy cut the register block into 8,549 partitions and needed about 36 minutes per proof on one core, so rows 33 and 34 could not be proved in CI with it. The passes that eqy itself builds on prove them in 64 to 95 s per build. Row 32 holds only in the block, so its miter assumes that every table entry's stack is below NUM_STACKS, which bound checker assertions check in simulation only (with PWDATA held from the setup to the access phase, as APB requires and ``a_pwdata_after_setup`` checks). The miter's lemmas name the map's stage registers, so a rename in the RTL breaks it until it is updated.
    * - Not every unit has a finished layout on the current RTL, so ``make pnr-report`` fails and release 1.0 is not declared.
-     - ``make pnr-report`` lists every layout of ``syn/pnr/units.txt`` and fails each one that is missing or misses a check. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout, and the register block's tables sub-block now has one. The register block's APB, regions and isolation sub-blocks were laid out before the region disable fence changed their RTL, so they are to be laid out again. Layout results stay in the build folder of the machine that made them, so on a new clone ``make pnr-report`` lists every layout as missing until ``make pnr-all`` has run. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The rebalancer's layout is on the RTL before the start check of review row 22, and the layouts of the ingress read path, the rebalancer and the data lane were made in another build folder that ``make pnr-report`` does not read. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window (83,434 cells large, 70,473 before) is to be laid out at the small build's 16 PCs (44,140 cells, 35,600 before), and the PC scheduler's layout was made before idle row close, so both are to be laid out again. A layout takes one to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
+     - ``make pnr-report`` lists every layout of ``syn/pnr/units.txt`` and fails each one that is missing or misses a check. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout, and the register block's tables sub-block now has one. The register block's APB, regions and isolation sub-blocks were laid out before the region disable fence changed their RTL, so they are to be laid out again. Layout results stay in the build folder of the machine that made them, so on a new clone ``make pnr-report`` lists every layout as missing until ``make pnr-all`` has run. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The rebalancer's layout is on the RTL before the start check of review row 22, and the layouts of the ingress read path, the rebalancer and the data lane were made in another build folder that ``make pnr-report`` does not read. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window and the urgent write rule (83,851 cells large, 70,473 before the window) is to be laid out at the small build's 16 PCs (44,330 cells, 35,600 before the window), and the PC scheduler's layout was made before idle row close, so both are to be laid out again. A layout takes one to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
    * - The gate-level run in Verilator is two-valued.
      - Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run.
    * - The migration map pipeline has no swap tail.
@@ -57,8 +57,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 8 cycles in the large build and 7 in the small one (CI run at commit e126dc7). region_disable_rewrite measured up to 37 cycles in the large build and 38 in the small one for a disable behind one PC's full queue. The wait is what makes the write safe, because a line checked against the old value that is still short of its PC queue would otherwise meet the new owner's requests out of order, or be placed by a mix of old and new region values, and a line cannot reach a full queue while its PHY is down. A bounded wait with an error response would leave software unable to tell when the granule or region is safe to reuse. So software must not make these writes while it holds a PHY down with host traffic queued, and a bus watchdog must allow for a forced refresh (tRFCab plus the queue's drain) when queues are loaded.
    * - A burst that is both malformed and aimed at another host's extent is logged as a protocol error only.
      - The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe.
-   * - The ingress read tracker's oldest-first R pick is approximate.
-     - The pick rotates from just past the youngest entry, so an old entry that the allocator skipped can lose to a younger one.
+   * - A read segment whose data lands after the R pick has passed its slot waits for a round of the other ready segments, also behind younger ones.
+     - The pick rotates from the last winner, which bounds every wait at 127 segments and 32,516 R handshakes but is not oldest first. In late_line of the tracker bench a full-line read that landed last waited 7,997 R beats behind 125 narrow segments of 64 beats, where the pick from the youngest allocation sent it at once, inside another segment. With full-line reads a round is at most one beat per ready entry, and the small build's p99 figures moved by one or two cycles. Its perf_full p99 went from 146 against 144 cycles (+1.4%) to 148 against 142 (+4.2%), and the 0.4 point of refresh_spread_p99 from 17.0% to 18.2% above refresh off (listed above).
    * - At or below the low watermark, with no read eligible or the write pool nearly full, the write mode can change every cycle.
      - The batching rule is followed as written. Both the switch to writes and the return to reads then hold at once, so the mode register alternates until one condition clears. Only the mode register shows it, because no write can issue in that state or the lane is taking writes anyway.
    * - The rebalancer walk bench sees the visit timing of the small build only as the absence of every output, and its random test rarely drops a reporting visit at its choice or slot count.
@@ -77,10 +77,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - No formal harness reads them, so the proofs of the scheduler, ingress and migration do not assert the age matrix order, the FIFO order or the RAM port rule. The benches drive the temperature inputs on the clock, so ``hbc_sync_chk`` checks only the latency and the reset value, and a code that comes out as a mix of old and new bits is left to the rebalancer's agreement filter.
    * - The block does not check that the slots of a table are distinct or that regions do not overlap.
      - Two entries that name one slot, or two regions that share slots, make their lines share DRAM locations. The interface specification (Address mapping) gives the results as undefined, and only a migration's start check refuses a staging table whose entries share a slot.
-   * - A TIM_RREFD or TIM_RFCPB write while a refresh timer runs shortens the other register's spacing.
-     - sched_retime_rrefd and sched_retime_rfcpb fail on it on seeds 0 to 8 of both builds and are listed in ``dv/known_failures.txt``. Raising tRREFD above tRFCpb lets the refreshed bank take an ACT 4 to 19 cycles after its REFpb with tRFCpb at 20, and a TIM_RFCPB write lets the next REFpb come 22 to 56 cycles after the last with tRREFD at 60. The shared refresh timer is loaded with max(tRFCpb, tRREFD) at the REFpb and compared with limits derived from the registers in force (``doc/architecture.rst``, Shared timing), which a write moves under a running timer. sched_retime_mix leaves both registers out.
    * - Timing writes with commands in flight are checked at the spacings the tests aim at.
-     - Each sched_retime test writes its register just after a command that starts a spacing of it, and on seeds 0 to 8 of both builds at least 18 of 32 raises and 18 of 32 lowerings landed inside a running spacing in every passing test. The rule that a spacing starting from edge n + 2 takes the new value is exercised only where such a command comes soon after the PHY returns. A copy of the bench wrapper that gave the scheduler every timing value 3 cycles late was caught by the tRP, tRAS, tRC, tWR and tRTP tests in the small build, and passed those of tRCD, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tWTR_S, tWTR_L, tRTW and tRFCab and sched_retime_mix. Effects of one register's write on the spacings of the others are looked for by sched_retime_mix only. There a register can land no write in a run, and tRAS, tRC and tFAW landed at most 4 times each way on seeds 0 to 8 of both builds, because random starting values seldom let them hold a command.
+     - Each sched_retime_<register> test writes its register just after a command that starts a spacing of it, and on seeds 0 to 8 of both builds at least 18 of 32 raises and 18 of 32 lowerings landed inside a running spacing in every one of them. The rule that a spacing starting from edge n + 2 takes the new value is exercised only where such a command comes soon after the PHY returns. A copy of the bench wrapper that gave the scheduler every timing value 3 cycles late was caught by the tRP, tRAS, tRC, tWR and tRTP tests in the small build, and passed those of tRCD, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tWTR_S, tWTR_L, tRTW, tRFCpb, tRFCab and tRREFD and sched_retime_mix. Effects of one register's write on the spacings of the others are looked for by sched_retime_mix only. There a register can land no write in a run. On seeds 0 to 8 of both builds tRAS, tRC and tFAW landed at most 4 times each way, because random starting values seldom let them hold a command, and tRFCpb and tRREFD at most 5 and 2 times.
    * - The small build's migration test moves 4 buckets, and its host bandwidth loss is close to its bound.
      - top_mig_small_rate_cap moves 4 buckets where the large build moves 6, because the spare entries of a one-stack table allow no more. Before the router window it lost W 0.090 beats per cycle against the 0.10 bound on its seed, and 0.002 to 0.074 on seeds 2 to 4 (not in the list). With the window it loses R 0.068 and W 0.052 on its seed.
    * - The PCs of a stack can issue their first REFpbs together after reset.
@@ -91,8 +89,12 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The PRE is the same on the bus. idle_close_refresh_hot keeps both readings until the next REFpb, so while the bit is set it does not check that the REFpb after a refresh PRE goes to that bank. refresh_round_robin checks it exactly with the bit clear. The scheduler bench's row rules also treat every PRE that is not a refresh command as a queue PRE, which they allow since an idle PRE closes only a row no queued request targets.
    * - Some idle-close assertions restate the RTL or hold only indirectly.
      - ``a_idle_field_on`` repeats the enable term. That an idle PRE never ends a refresh run is not asserted on the run itself, and follows from ``a_idle_no_refresh``, because the refresh slice has no idle-close input.
-   * - A write head in the router has no wait bound in cycles.
-     - The checker bounds it in lane allocations (``a_write_lane_wait``) and in cycles only while the head holds its lane grant (``a_write_pc_wait``). A lane grant whose channel loses its PC credit can pass on with no allocation. Read heads are bounded in cycles (``a_read_wait``). The conditions that the second entry target another PC and, for a write, another lane cannot change the choice, because such an entry could not request anyway, so a fault that drops them is not caught.
+   * - The router's write wait bound holds only while the PC credits and pool offers of the lane come back within 64 cycles.
+     - ``a_write_wait`` checks a write head against the bound of the architecture (3,700 cycles in the small build, 6,166 in the large) only if no PC of its lane kept a zero credit count and its lane's pool offer was not down for more than 64 cycles while it waited. A head that waits through a longer gap, such as the bring-up after reset or a PHY drop, is not checked. The checker prints the count of such heads per write channel. In the small build's router tests of ``dv/top`` and ``dv/top_mig`` and its perf_full it left 1 to 9 write heads per test unchecked, and it counted no urgent head, so the urgent rule runs only in the router testbench. The conditions that the second entry target another PC and, for a write, another lane cannot change the choice, because such an entry could not request anyway, so a fault that drops them is not caught.
+   * - In the large build a write head can become urgent while its lane's pool is full, such as during a PHY stall.
+     - The head counts the cycles in which its PC has a credit, and a PC with room in its queue keeps its credits while the 16 pool lines of its lane are taken by writes to the lane's other PCs. The urgent head then holds the lane. If reads fill its own PC meanwhile, a write to an empty PC of the same lane waits until that PC frees an entry, which its column commands bound once the PHY is back. Counting only cycles with a pool offer as well would avoid it, but in a lane whose pool is refilled as fast as it drains a head could then lose every chance without counting, which is the wait the rule removes, so the count is kept as it is. The small build cannot reach the case, because its 16 pool lines equal the two 8-entry queues of a lane. No test runs it.
+   * - No test sends a FIXED read longer than 16 beats.
+     - AXI4 limits FIXED bursts to 16 beats, and the block takes longer ones as one segment of up to 256 beats in one line, which the read tracker's wait bound counts. The benches draw FIXED lengths of 1 to 16 only, so the 256-beat segment and the bound it sets are not run.
    * - The router window tests separate the window from in-order service by a few percent.
      - Under a lasting overload of one PC a channel's long-run rate is fixed by its share of that PC, so router_hot_pc holds the PC full with writes and checks only the reads of other PCs against a bound from the window rule and a round-robin wait. In-order service missed it by a few percent (0.83 to 0.91 of the reference), and one port reached 0.92 of the reference against 0.99 for the other. router_hot_mig does not assert that a pass happened, which the cover points of the router checker show in ``make coverage`` only. The model handles EXTENT and OWNER writes that revoke, so router_hot_fence lets a port go idle before its granule comes back.
    * - Only a directed test makes the migration engine's copy read pass a blocked head in the router, and its check of the pass rests on a timing the ports do not show.

@@ -34,12 +34,14 @@ Running
      - every layout of ``syn/pnr/units.txt`` one after another from a clean start, then
        ``make pnr-report``
    * - ``make pnr-report``
-     - one line per layout of ``syn/pnr/units.txt`` and per other run found, failing on any layout
-       or report that is missing and on any layout made from other RTL or constraints
+     - one line per layout of ``syn/pnr/units.txt`` and per other record found, failing on any
+       layout or report that is missing and on any layout made from other RTL or constraints
    * - ``make gate``
      - gate-level synthesis of the small build, its reset check in Icarus and one top-level test
 
-A layout writes to ``build/pnr/{logs,reports,results}/asap7/<unit>/<variant>``. ``NUM_CORES``
+A layout writes to ``build/pnr/{logs,reports,results}/asap7/<unit>/<variant>``. When it finishes,
+``make pnr`` copies its reports into ``syn/pnr/records/<unit>/<variant>`` (``syn/pnr_record.py``),
+and these records are committed, so the figures of a layout outlive the build folder. ``NUM_CORES``
 (default 4) sets the threads of every step. ``CORE_UTILIZATION`` (default 40) and
 ``PLACE_DENSITY`` (default 0.60) can be given per run.
 
@@ -61,20 +63,21 @@ none with it.
 
 A hook at the end of the flow (``syn/pnr/final_report.tcl``) writes the worst setup and hold slack
 of each corner and the count of unrouted signal nets to ``6_signoff.rpt``, and the five worst
-paths of each check and corner to ``6_corner_paths.rpt``. ``make pnr-report`` reads these with
-the flow's own metrics (``6_report.json`` and ``5_2_route.json``). A layout passes when both
+paths of each check and corner to ``6_corner_paths.rpt``. ``make pnr-report`` reads the record's
+copies of these with the flow's own metrics (``6_report.json`` and ``5_2_route.json``). A layout passes when both
 corners have no negative setup or hold slack, the router reports no DRC violation and no net is
 left unrouted. A run that has not reached its final report is listed as failed.
 
 A layout stays valid only while its unit's RTL and the constraints are those it was made from.
-``make pnr`` writes the commit it starts from to ``build/pnr/source/<unit>/<variant>.txt``, and
-``make pnr-report`` runs the flow's first synthesis step (``do-yosys-canonicalize``) on the RTL as
-it is, with the arguments of the unit's line in ``syn/pnr/units.txt``, into a scratch folder. The
-design it reads, without its source-line attributes, must equal the one the layout started from,
-and the layout's copy of the constraint file must equal ``syn/pnr/constraint.sdc``. Otherwise the
-layout is listed as stale and fails. Packages, parameters and every submodule are part of that
+``make pnr`` writes the commit it starts from to ``build/pnr/source/<unit>/<variant>.txt``, and the
+record keeps it with SHA-256 digests of the design the flow read (its canonicalized RTLIL without
+source-line attributes) and of the flow's copy of the constraint file. ``make pnr-report`` runs the
+flow's first synthesis step (``do-yosys-canonicalize``) on the RTL as it is, with the arguments of
+the unit's line in ``syn/pnr/units.txt``, into a scratch folder. The digest of the design it reads
+must equal the recorded one, and so must the digest of ``syn/pnr/constraint.sdc``. Otherwise the
+layout is listed as stale and fails. The digest does not depend on the folder of the clone. Packages, parameters and every submodule are part of that
 design, so a change anywhere in a unit's hierarchy is caught, and a change elsewhere in the RTL
-is not counted against it. A run that is not in ``syn/pnr/units.txt`` is listed and fails, since
+is not counted against it. A record that is not in ``syn/pnr/units.txt`` is listed and fails, since
 its arguments are not known. The step takes a few seconds per layout.
 
 Constraints
@@ -469,10 +472,10 @@ The other units have not reached a finished layout:
        detailed routing reached 10 GB and was ended by the kernel's memory limit in its second pass,
        with 3,356 violations left, while other runs shared the machine.
    * - ``hbc_stack_router``, ``hbc_drain``
-     - not started. With its window, ``syn/synth_unit.sh`` maps the stack router to 83,434 cells
-       in the large build and 44,140 in the small build, so the router would be laid out at the
-       small build's 16 PCs. The drain (38,075 cells) takes the 512-bit read data of every
-       lane of both stacks, 11,130 ports, so it needs the pin settings above.
+     - not started. With its window and the urgent write rule, ``syn/synth_unit.sh`` maps the
+       stack router to 83,851 cells in the large build and 44,330 in the small build, so the router
+       would be laid out at the small build's 16 PCs. The drain (38,075 cells) takes the 512-bit
+       read data of every lane of both stacks, 11,130 ports, so it needs the pin settings above.
 
 
 The register block maps to 71,048 cells in the large build and 56,797 in the small one, because
@@ -536,6 +539,13 @@ from ``succ_q`` to ``s2_id_q`` with +512.9 ps and from ``succ_q`` back to ``succ
 after detailed routing and extraction. The selection loop therefore meets 400 MHz at the full 128
 entries as it is, and the tracker is not pipelined further. Hold is tightest at the fast corner
 (+14.2 ps).
+
+These figures are those of the RTL before the R pick change of design review row 39, and the unit
+has not been laid out again since. The pick now starts its scan from ``s2_idx_q`` through a compare
+that sits beside the ``succ_q`` compare, ahead of the same scan. With ``syn/synth_unit.sh`` (large
+build, before placement) the unit maps to 48,004 cells against 47,516 before the change, with worst
+setup slack +960.3 ps against +890.8 ps, both on the ``line_exit`` output path, and its worst
+register-to-register slack is +1,261.1 ps against +931.6 ps.
 
 The gate-level figures of ``make gate`` are these, from a run on the RTL of commit 5835bd3. They
 were taken with two compile jobs on a machine that was running a layout and ``make synth`` at the

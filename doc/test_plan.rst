@@ -23,6 +23,10 @@ Benches
      - register block
      - large, small
      - named tests in ``hbc_regs_test.cpp``
+   * - ``dv/ingress_rd``
+     - ingress read path of one port, with a memory model at its map side
+     - large, small
+     - named tests in ``ingress_rd_tb.cpp``
    * - ``dv/mig``
      - migration engine
      - large, small
@@ -40,6 +44,10 @@ Benches
      - rebalancer in automatic mode, with a model of the migration engine at its ports
      - large, small
      - named tests in ``rebal_tb.cpp``
+   * - ``dv/router``
+     - one stack router, with models of the PC queues and write pools at its ports
+     - large, small
+     - named tests in ``router_tb.cpp``
    * - ``dv/top``
      - whole block, transaction-level model self-test
      - large, small
@@ -214,7 +222,12 @@ that they never wrote (see ``doc/known_issues.rst``).
    * - reset with the DRAM running, recovery
      - reset_keeps_dram, reset_recovery, every test for the PREA edge
      - no command for 1,024 PHY-ready cycles, a lone PREA first, registered at the edge at which the
-       tick model of its stack stops holding the tick counter, tRP before the first ACT or refresh
+       tick model of its stack stops holding the tick counter, tRP before the first ACT or refresh,
+       and in reset_keeps_dram the real owed counts equal to the block's up to the first reset
+   * - keep rule of Reset with the DRAM kept
+     - reset_keep_rule_hot, reset_keep_rule_normal, reset_keep_rule_skipped
+     - the real owed count of every bank within the postponement limit at every edge, reset edges
+       included, and a breach without the rule (Reset with the DRAM kept, below)
    * - software migration, start check, table swap
      - eight_buckets, sw, two_bucket_swap, swap_region_full, staging_write_busy, status_walk
      - TABLE and STAGING, MIG_STATUS codes, CNT_MIG_LINES, buckets lowest first and each from offset 0
@@ -487,6 +500,79 @@ not checked with the bit set. A PRE counts as an idle PRE when the next REFpb of
 another bank, no forced refresh or other row command to its bank comes first, and no request to the
 bank had its handshake from six cycles before the PRE up to that REFpb.
 
+Reset with the DRAM kept
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``keep_dram_refresh`` set, the top-level bench runs a second tick model per stack for the
+DRAM. It starts at the edge at which the block's tick counter first counts, is never held after
+that, and keeps the REF_TREFI and THERM_CTRL values of its start. Each HBM model keeps the real
+owed count of the interface specification (Reset with the DRAM kept) for every bank from these
+ticks, across block resets, and flags a count above the postponement limit at every edge, reset
+edges included (rule dram_postpone). From the start of the DRAM's tick model up to the next block
+reset or REF_TREFI or THERM_CTRL write, the real count must equal the block's (rule dram_phase).
+reset_keeps_dram turns this on and reports the peak and the breaches, because its resets come
+under traffic without the keep rule.
+
+reset_keep_rule_hot and reset_keep_rule_normal stream row hits to one bank from port 0, with random
+traffic on the other ports, until that bank owes the DRAM the postponement limit. They then follow
+the keep rule at the reset values, with the DRAM hot (code 230) or at the normal rate (code 100),
+and reset the block one DRAM tick period less a cycle after a DRAM tick of stack 0, the phase at
+which the block's counter misses the most DRAM ticks. After the reset the same bank is streamed for L + 6 tick periods, so
+the block postpones it to the limit again. Each test fails unless:
+
+* every bank owes the DRAM -K or less at the reset,
+* Q is at most (K - 1) T + 1 on every stack,
+* the DRAM has at most K ticks more than the block after the reset,
+* the streamed bank reaches the limit in the block's count after the reset,
+* the HBM models flag no dram_postpone.
+
+reset_keep_rule_skipped resets the block at the hot rate as soon as the streamed bank owes the DRAM
+the limit, with no wait. Its recovery is longer than a hot tick period, so the test expects a
+dram_postpone on that PC before its recovery PREA and leaves the rule out of the final checks.
+
+The keep-rule tests take about 620,000 cycles each, so the suite runs them in the small build
+only. The results below are from their listed seeds, and both were also run once in the large
+build. These runs were made before the refresh timers became ages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - cycles
+     - highest real owed count when traffic stopped, at the reset, after it
+     - most DRAM ticks unseen by the block
+   * - reset_keep_rule_hot
+     - small
+     - 621,000
+     - 8, -7, 3
+     - 3
+   * - reset_keep_rule_normal
+     - small
+     - 639,583
+     - 8, -8, 1
+     - 2
+   * - reset_keep_rule_skipped
+     - small
+     - 20,128
+     - 8 at the reset, 17 after it, one dram_postpone on its PC 1,043 cycles after the reset
+     - not measured
+   * - reset_keep_rule_skipped
+     - large
+     - 20,794
+     - 8 at the reset, 17 after it, one dram_postpone on its PC 1,052 cycles after the reset
+     - not measured
+   * - reset_keep_rule_hot
+     - large
+     - 621,304
+     - 8, -7, 3
+     - 3
+   * - reset_keep_rule_normal
+     - large
+     - 640,247
+     - 8, -8, 1
+     - 2
+
 Scheduler unit bench
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -519,6 +605,17 @@ tests hold the oldest request behind younger aged traffic:
      - refresh off. Each bank opened by a lone request, and groups of 4, 8 and 16 banks opened
        together, must be precharged within 20 cycles of the later of its first legal PRE cycle and
        the last column command. With the bit clear every bank must stay open with no PRE.
+   * - sched_row_group_refresh
+     - a request opens a row and issues, and up to four more requests to that row wait behind it
+       while a tick with a postponement limit of 1 forces a refresh. In three rounds, one of them
+       with writes among the waiting requests, every waiting request must issue after one ACT of
+       its row, and the bank must see exactly PREA, REFab and that ACT from the first column
+       command to the last.
+   * - sched_row_group_aged
+     - the same with refresh off and an age cap of 64, where an aged miss to another row of the
+       bank closes it after the first request. The waiting requests are queued more than half the
+       cap after the miss, so they age after it, and the bank must see exactly the miss's PRE and
+       ACT and then one PRE and one ACT of the waiting requests' row.
 
 Every REFab must come while some bank of the PC owes the postponement limit. The Refresh section
 says that a REFab follows when a bank reaches the limit, and not whether it may still follow once a
@@ -545,10 +642,37 @@ edge n + 1 as well.
        _wr, _rtp, _rfcpb, _rfcab, _rrefd
      - 64 writes of one register under traffic, raised and lowered in turn, each made just after a
        command that starts a spacing of that register. At least 12 raises and 12 lowerings must land.
-       sched_retime_rfcpb and sched_retime_rrefd fail and are listed in ``dv/known_failures.txt``.
    * - sched_retime_mix
-     - 300 writes of a register picked at random among the other 15, from random starting values,
-       under mixed traffic with a forced refresh at every tick. At least 60 writes must land.
+     - 300 writes of a register picked at random among all 17, from random starting values, under
+       mixed traffic with a postponement limit of 2, so that REFpbs and forced REFabs both come.
+       At least 60 writes must land.
+   * - sched_retime_refpb_timer
+     - TIM_RFCPB raised from 60 to 90 while two REFpbs hold both refresh timers, with phy_ready
+       high at edge n + 1, so that the next REFpb is decided with the old value and goes out as the
+       new one takes effect. In each of 12 rounds the ACT to the younger REFpb's bank must wait the
+       old 60 cycles.
+
+Read tracker bench
+------------------
+
+The bench in ``dv/ingress_rd`` drives the read path of one port (AR queue, splitter, read tracker,
+reorder RAM and R queue) with legal INCR, WRAP and FIXED bursts of every size. A memory model
+answers each line request after a latency drawn per request, one line per cycle. The host granules
+in use map to the device granules of the same number, so the model's data for a line names that
+line, and every R beat is checked against the line that the AXI address rules give for it, together
+with RRESP, RLAST and the order within each ID. The bench also checks the rule of Responses and order
+in the interface specification that once a line segment has sent its first beat, every R beat up
+to its last belongs to it.
+
+The random tests vary the AR rate, the share of narrow, WRAP and FIXED bursts, the number of IDs
+(2 to 64), RREADY (held high, random, periodic and mostly low) and the share of lines returned
+hundreds of cycles late. late_line holds the lines of 128 reads and returns a full-line read last,
+behind 127 narrow reads of 64 beats, so that it lands after the pick has passed its slot, and it
+prints how many R beats it waited. The wait assertions of the tracker checker (``pick_wait_runs``
+and ``pick_wait_beats``) run in every test. With the pick of the RTL before design review row 39,
+full_lines and narrow_mix failed the segment rule and rready_periodic stopped on
+``pick_wait_runs``. With the wait assertions turned off, every test of the bench failed the segment
+rule and late_line sent the late line 4 R beats after its data, inside another segment.
 
 Rebalancer walk
 ---------------
@@ -610,6 +734,40 @@ again after a drop, because the count stays at 0 while automatic mode is off.
 
 In the small build no visit has an output, so its visit timing is checked only as the absence of
 every staging write, start and report.
+
+Router wait bound
+-----------------
+
+The write wait bound of the Stack router section of the architecture is tested in ``dv/router``,
+where the bench plays the requesters, the PC queues and the write pools and so controls the cycle in
+which every credit returns. The bench keeps its own credit count per PC and measures the credit gap
+(longest run at zero) and the pool gap (longest run with no offer). It checks every write head
+against the bound for those gaps, every request admitted exactly once, and no request admitted
+ahead of an older one of its channel to the same PC.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - test
+     - builds
+     - what it adds
+   * - write_starve
+     - large, small
+     - the case that starved a write before the urgent rule, at every phase of the two drains
+   * - random_drain
+     - large, small
+     - random traffic and drains with a 600-cycle stall, every request admitted after the sources stop
+   * - random_bound
+     - large, small
+     - the traffic of write_starve with noise and slipping drains, at least one urgent head
+
+On the RTL before the urgent rule, write_starve failed at phase 0 in both builds, and random_bound
+failed in the large build with a write head that waited 4,175 cycles against a bound of 1,525. A
+mutant that keeps the urgent count but feeds the lane arbiter its plain requests fails write_starve
+at phase 0 in both builds, on the bench's own check and on ``a_urgent_reserve``. With the test's
+wait limit raised to 5,000 cycles, the small build also fails ``a_write_wait``, whose bound is 3,700
+cycles there. Each of these runs was made on a copy outside the repository.
 
 Primitive checkers
 ------------------
@@ -787,8 +945,8 @@ Cover points
 ------------
 
 The cover points are ``cover property`` statements in the ``*_cov.sv`` checkers of ``rtl/chk``,
-bound like the assertion checkers, the pass points of the router checker and the reachability
-points of the migration property checker.
+bound like the assertion checkers, the pass and urgent points of the router checker, the pick
+point of the read tracker checker and the reachability points of the migration property checker.
 ``make coverage`` prints each with its hit count, summed over instances and over every bench, unit
 and top-level alike, so a point counts as hit if any bench reaches it. Points marked internal read
 signals inside the unit, and will move with the unit when its internals change.
@@ -887,6 +1045,10 @@ signals inside the unit, and will move with the unit when its internals change.
      - hbc_ingress_cov
      - each error response on R and on B
      - ports
+   * - ``cov_pick_past_older``
+     - hbc_ingress_rd_chk
+     - an R pick while an older entry of the port's tracker is ready and waits
+     - internal
    * - ``cov_hold_stalls_read``, ``cov_hold_stalls_write``
      - hbc_addr_map_cov
      - a host request held at stage 3 of the map by the migration hold
@@ -928,6 +1090,10 @@ signals inside the unit, and will move with the unit when its internals change.
      - a port's read, a port's write and the migration engine's copy read and copy write admitted
        from the second window entry ahead of a head that cannot request
      - internal (router window)
+   * - ``c_urgent_admitted``, ``c_urgent_checked``
+     - hbc_stack_router_chk
+     - an urgent write head admitted, and one admitted with the premise of the wait bound held
+     - internal (urgent flag)
 
 Results
 -------
@@ -953,11 +1119,16 @@ cover point counts while its unit's reset is asserted.
      - every one
      - 65 of 65
 
+The urgent points ``c_urgent_admitted`` and ``c_urgent_checked`` were added after that run. The
+router testbench alone, run with ``COVERAGE=1`` in a copy and read by ``make coverage``, hit each
+193 times, and hbc_stack_router reached 42 of 42 lines and 68 of 68 branches in it.
+
 Every design unit is at 100% except three.
 
-* hbc_sched_derive (8 of 8 lines, 22 of 24 branches). The saturation of ``refpb_gap`` (tRFCpb at
-  least 1,022 cycles above tRREFD) and the zero age period (an age cap of 0 or 1) are never run,
-  because no test programs those values.
+* hbc_sched_derive (8 of 8 lines, 22 of 24 branches). The zero age period (an age cap of 0 or 1)
+  is never run, because no test programs it. The other missed branch, the saturation of
+  ``refpb_gap`` (tRFCpb at least 1,022 cycles above tRREFD), left the RTL after this run, when the
+  refresh timers became ages.
 * hbc_migrate (50 of 51 lines, 68 of 68 branches). The ``default`` arm of the phase case is never
   run.
 * hbc_rebalancer (30 of 31 lines, 57 of 58 branches). The ``default`` arm of its state case is

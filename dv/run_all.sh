@@ -18,9 +18,11 @@ coverage_dir=$PWD/build/coverage/data
 benches=(
   "sched:make -s -C dv/sched test"
   "regs:make -s -C dv/regs run"
+  "ingress_rd:make -s -C dv/ingress_rd run"
   "mig:make -s -C dv/mig run"
   "thermal:make -s -C dv/thermal run"
   "rebal:make -s -C dv/rebal run"
+  "router:make -s -C dv/router run"
   "top_large:make -s -C dv/top run BUILD=large"
   "top_small:make -s -C dv/top run BUILD=small"
   "top_mig_large:make -s -C dv/top_mig run BUILD=large"
