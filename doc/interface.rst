@@ -1048,7 +1048,9 @@ Two requesters on one PC queue, lane or reorder slot
 
 Table and register writes during traffic
   A burst whose address handshake comes after an extent, owner or region-enable write completes is
-  decoded with the new value, and a burst accepted earlier may be decoded with either value. After an
+  decoded with the new value, and a burst accepted earlier may be decoded with either value. For a
+  region-enable write the choice is made for each line of such a burst on its own, so its lines that
+  reach the address map up to the cycle of the write can see either value. After an
   extent or owner write, the lines of such a burst are checked one by one at the ingress exit against
   the tables of that cycle, and the write itself waits for every line already past an exit (see
   Extent and owner writes). A REGION_CFG write that disables a region waits in the same way, so a
