@@ -252,6 +252,7 @@ Each unit is laid out at the size of the build named in the table.
      - BC hold
      - DRC
      - unrouted
+     - record
    * - ``hbc_ingress_rd``
      - 51,641
      - 9
@@ -262,6 +263,7 @@ Each unit is laid out at the size of the build named in the table.
      - +14.2
      - 0
      - 0
+     - none
    * - ``hbc_ingress_wr``
      - 55,165
      - 0
@@ -272,6 +274,7 @@ Each unit is laid out at the size of the build named in the table.
      - +36.5
      - 0
      - 0
+     - none
    * - ``hbc_refresh_tick``
      - 869
      - 0
@@ -282,6 +285,7 @@ Each unit is laid out at the size of the build named in the table.
      - +27.3
      - 0
      - 0
+     - none
    * - ``hbc_pc_sched``
      - 11,536
      - 0
@@ -292,6 +296,7 @@ Each unit is laid out at the size of the build named in the table.
      - +32.3
      - 0
      - 0
+     - none
    * - ``hbc_rebalancer``
      - 18,685
      - 0
@@ -302,6 +307,7 @@ Each unit is laid out at the size of the build named in the table.
      - +30.5
      - 0
      - 0
+     - none
    * - ``hbc_data_lane``
      - 29,547
      - 13
@@ -312,6 +318,7 @@ Each unit is laid out at the size of the build named in the table.
      - +5.8
      - 0
      - 0
+     - none
    * - ``hbc_addr_map`` (read)
      - 19,063
      - 0
@@ -322,6 +329,7 @@ Each unit is laid out at the size of the build named in the table.
      - +45.0
      - 0
      - 0
+     - none
    * - ``hbc_migrate``
      - 35,766
      - 0
@@ -332,6 +340,7 @@ Each unit is laid out at the size of the build named in the table.
      - +30.4
      - 0
      - 0
+     - none
    * - ``hbc_regs_decode``
      - 246
      - 0
@@ -342,36 +351,40 @@ Each unit is laid out at the size of the build named in the table.
      - +1,031.3
      - 0
      - 0
+     - 9fd714a
    * - ``hbc_regs_apb``
-     - 695
+     - 692
      - 0
      - 68
-     - +1,195.8
-     - +103.5
-     - +1,362.5
-     - +47.6
+     - +1,166.4
+     - +103.4
+     - +1,341.8
+     - +47.7
      - 0
      - 0
+     - 9fd714a
    * - ``hbc_regs_control``
-     - 7,388
+     - 7,414
      - 0
-     - 938
-     - +740.6
-     - +84.2
-     - +1,170.2
+     - 944
+     - +685.6
+     - +83.9
+     - +1,142.3
      - +37.5
      - 0
      - 0
+     - 9fd714a
    * - ``hbc_regs_regions``
-     - 8,381
+     - 8,347
      - 0
-     - 932
-     - +690.9
-     - +103.7
-     - +1,090.0
-     - +47.0
+     - 931
+     - +689.3
+     - +103.8
+     - +1,085.9
+     - +47.2
      - 0
      - 0
+     - 9fd714a
    * - ``hbc_regs_isolation``
      - 20,261
      - 0
@@ -382,6 +395,7 @@ Each unit is laid out at the size of the build named in the table.
      - +47.0
      - 0
      - 0
+     - none
    * - ``hbc_regs_tables``
      - 43,554
      - 0
@@ -392,6 +406,7 @@ Each unit is laid out at the size of the build named in the table.
      - +50.5
      - 0
      - 0
+     - none
 
 The register isolation and tables sub-blocks were laid out on the RTL of commit ef6693f at 30%
 utilization with the pin settings above and ``CLOCK_PIN_KEEPOUT=1``. The APB, regions and isolation
@@ -547,9 +562,9 @@ build, before placement) the unit maps to 48,004 cells against 47,516 before the
 setup slack +960.3 ps against +890.8 ps, both on the ``line_exit`` output path, and its worst
 register-to-register slack is +1,261.1 ps against +931.6 ps.
 
-The gate-level figures of ``make gate`` are these, from a run on the RTL of commit 5835bd3. They
-were taken with two compile jobs on a machine that was running a layout and ``make synth`` at the
-same time, and a CI run during its last 20 minutes.
+The gate-level figures of ``make gate`` are these, from a run on the RTL of commit b8eb283. They
+were taken with three compile jobs on six cores that were also running a layout, while a two-core
+CI run had the other two.
 
 .. list-table::
    :header-rows: 1
@@ -557,23 +572,23 @@ same time, and a CI run during its last 20 minutes.
    * - step
      - result
    * - synthesis of ``hbc_top``, small build
-     - 541,810 cells (85,489 um²) with 640 clock gates, RAM wrappers excluded, 15.5 minutes wall
-       and 2.3 GB peak
+     - 551,960 cells (87,051 um²) with 640 clock gates, RAM wrappers excluded, 22.2 minutes wall
+       and 2.4 GB peak
    * - cell models against the platform's models
-     - pass, 28,721 compared outputs, with and without the timing sections
+     - pass, 24,721 compared outputs, with and without the timing sections
    * - ``hbc_refresh_tick`` netlist against its RTL
      - pass, 200,000 cycles with 214 resets and 2,279 ticks
    * - ``hbc_gated_reg`` netlist against its RTL
      - pass, 100,000 cycles with 223 resets and 23,600 writes, and fails without
        ``--x-initial-edge``
    * - Icarus compile of the flattened netlist, then the reset run
-     - 1.6 minutes and 4.4 GB, then 1.2 minutes and 1.4 GB to run 208 cycles
+     - 2.4 minutes and 4.5 GB, then 1.6 minutes and 1.4 GB to run 208 cycles
    * - reset from unknown state
      - pass, every checked output known in reset and for 200 idle cycles after it
    * - Verilator build of the top-level testbench on the cell model
-     - 16.2 minutes wall and 4.1 GB peak
+     - 22.0 minutes wall and 4.2 GB peak
    * - ``one_pc_single`` on the netlist
-     - pass, 1,307 cycles in 1.1 s
+     - pass, 1,307 cycles in 4.8 s
    * - the 22 other small-build runs of the top-level test list as it stood then, on the netlist
        of an earlier RTL (527,007 cells), each started by hand with ``GATE_TEST`` and not by
        ``make gate``, and not repeated on this netlist

@@ -115,8 +115,8 @@ counted.
 | address map read pipeline, laid out | as above | 19,063 cells, 1,679 um², setup +777 ps WC and +1,407 ps BC, hold +97 ps WC and +45 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=addr_map PARAMS="HAS_DATA 0" FLOW_VARIANT=read CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` |
 | migration engine, laid out | as above | 35,766 cells (copy buffer in flops), 4,085 um², setup +925 ps WC and +1,655 ps BC, hold +84 ps WC and +30 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=migrate CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` and `CORE_UTILIZATION=30` |
 | register block sub-blocks, laid out | as above | decode 246 cells, APB 695 cells, control 7,388 cells (938 um², setup +741 ps WC and +1,170 ps BC, hold +84 ps WC and +38 ps BC), regions 8,381 cells (932 um², setup +691 ps WC and +1,090 ps BC, hold +104 ps WC and +47 ps BC), isolation 20,261 cells (2,280 um², setup +547 ps WC and +977 ps BC, hold +103 ps WC and +47 ps BC), tables 43,554 cells (5,053 um², setup +317 ps WC and +906 ps BC, hold +111 ps WC and +51 ps BC), each with 0 DRC and 0 unrouted | `make pnr UNIT=regs_<name>` with the settings of `syn/pnr/units.txt` |
-| small build from X in Icarus, control outputs known after reset | every one | met (541,810 cells with 640 clock gates) | `make gate` |
-| small build netlist, one top-level test | passes | one_pc_single passes on the 541,810-cell netlist with its clock gates (1,307 cycles in 1.1 s, after a 16.2-minute, 4.1 GB Verilator build) | `make gate` |
+| small build from X in Icarus, control outputs known after reset | every one | met (551,960 cells with 640 clock gates) | `make gate` |
+| small build netlist, one top-level test | passes | one_pc_single passes on the 551,960-cell netlist with its clock gates (1,307 cycles in 4.8 s, after a 22.0-minute, 4.2 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,973,786 (the ingress 98,994 per port, the PC scheduler 10,834 per PC in this flow's mapping, the stack router 83,434 per stack, the register block 70,213) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +406.8 ps (stack router), before the router's urgent write rule, with which `bash syn/synth_unit.sh <folder> large hbc_stack_router` gives the router 83,851 cells and +394.3 ps | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since, with 136 more checks now | `bash .ci/run` |
