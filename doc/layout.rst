@@ -237,7 +237,11 @@ Each unit is laid out at the size of the build named in the table.
        ``CLOCK_PIN_KEEPOUT=1``
      - about 7,000 ports
 
-``make pnr-report`` gives these figures for the finished layouts. Slack is in ps, area in um².
+These are the figures of the finished layouts. Slack is in ps, area in um². A row whose record
+column gives a commit is kept in ``syn/pnr/records`` and is given by ``make pnr-report``. A row
+marked none was laid out before records were kept. Its reports stayed in the build folder of the
+machine that made it, which was not kept, so its figures were copied from those reports when the
+layout finished, and ``make pnr-report`` lists the unit as missing until it is laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -287,16 +291,16 @@ Each unit is laid out at the size of the build named in the table.
      - 0
      - none
    * - ``hbc_pc_sched``
-     - 11,536
+     - 12,076
      - 0
-     - 1,656
-     - +330.3
-     - +62.1
-     - +1,230.4
-     - +32.3
+     - 1,719
+     - +271.6
+     - +56.3
+     - +1,230.7
+     - +26.5
      - 0
      - 0
-     - none
+     - 8e84ac0
    * - ``hbc_rebalancer``
      - 18,685
      - 0
@@ -408,32 +412,31 @@ Each unit is laid out at the size of the build named in the table.
      - 0
      - none
 
-The register isolation and tables sub-blocks were laid out on the RTL of commit ef6693f at 30%
-utilization with the pin settings above and ``CLOCK_PIN_KEEPOUT=1``. The APB, regions and isolation
-sub-blocks changed after their layouts, when the REGION_CFG write that disables a region was fenced,
-so ``make pnr-report`` lists those three as stale until they are laid out again. They took 37 and 71 minutes with 4 threads and peaked at 6.9 and 14.3 GB.
-The refresh tick generator was laid out again on the RTL of commit fdb9672, in the build folder
-that ``make pnr-report`` reads. Its first layout, of 334 cells, was made on an earlier RTL of the
-unit. The register decode, APB and control sub-blocks were laid out on the RTL of commit de4d7d0 in 2, 3
-and 13 minutes. The regions sub-block's first run, at the pin settings above without the clock-pin
-keep-out, left two metal spacing violations on M5 between the clock pin and the ``decode_q`` pins
-beside it. With ``CLOCK_PIN_KEEPOUT=1`` (RTL of commit e41d9f7) it met every check in 11 minutes. The decode is combinational, so its hold figures are those of
-the port delays alone.
+The register decode, APB, control and regions sub-blocks were laid out again on the RTL of commit
+9fd714a, after the region disable fence, with the settings of ``syn/pnr/units.txt``. They took 4, 5,
+25 and 42 minutes with 4 threads on a machine busy with test runs, and peaked at 1.1, 1.4, 3.4 and
+4.3 GB. The regions sub-block's detailed routing came down from 1,774 violations to none in six
+iterations. Its first run, on an earlier RTL at the pin settings above without the clock-pin keep-out,
+had left two metal spacing violations on M5 between the clock pin and the ``decode_q`` pins beside
+it. The decode is combinational, so its hold figures are those of the port delays alone.
 
-The PC scheduler was laid out again on the RTL of commit 3ce1233, with tRCD ended by the newest
-ACT of each bank (review rows 31 and 32). That is the scheduler before idle row close, so its
-layout is to be made again on the current RTL. That run took 41
-minutes with 4 threads. The figures of the rest of this paragraph are those of the run before it, on
-the RTL of commit 014edea, with the aged PRE freed from the bank-group ACT spacings (review row 30),
-which had 11,735 cells, 1,683 um², setup +404.3 ps WC and +1,302.0 ps BC and hold +79.5 ps WC and
-+37.0 ps BC. Its worst setup path at the slow corner runs from the ``sched_timing`` input to the enable of a clock gate of a
-refresh counter (the gate's setup check), and its tightest hold is at the fast corner (+37.0 ps).
-CTS built a gated tree under each of the 32 gates. The layout took 52 minutes with 4 threads,
-beside a two-core CI run and ``make gate``. The layout on commit 990f4a2, before that change, had
-11,690 cells and 1,669 um², setup +414.3 ps WC, and took 47 minutes. The one before the open rows
-had 10,313 cells and 1,431 um², setup +455.3 ps WC, and took 49 minutes. A first run without the
-gate cells met as well, with 11,937 cells, because the enable flops then carry their own
-multiplexers.
+The register isolation and tables sub-blocks were laid out on the RTL of commit ef6693f at 30%
+utilization with the pin settings above and ``CLOCK_PIN_KEEPOUT=1``, in 37 and 71 minutes with 4
+threads, peaking at 6.9 and 14.3 GB. The isolation sub-block changed afterwards, when the REGION_CFG
+write that disables a region was fenced. The refresh tick generator was laid out on the RTL of commit
+fdb9672. Its first layout, of 334 cells, was made on an earlier RTL of the unit.
+
+The PC scheduler was laid out on the RTL of commit 8e84ac0, with idle row close and with the refresh
+timers counting up as ages compared with the spacings in force. It met every check with 12,076 cells
+and 1,719 um², setup +271.6 ps WC and +1,230.7 ps BC and hold +56.3 ps WC and +26.5 ps BC. Its worst
+setup path at the slow corner runs from the ``sched_timing`` input to the enable of the clock gate of
+a refresh credit counter (the gate's setup check), as in the runs before, and its tightest hold is at
+the fast corner. CTS built a gated tree under each of the 32 gates. The layout took 85 minutes with 4
+threads on six cores shared with ``make gate`` and test runs, while a two-core CI run had the other
+two, and peaked at 5.6 GB. Earlier layouts of the scheduler, before records were kept, met as well:
+on commit 3ce1233, before idle row close, with 11,536 cells and setup +330.3 ps WC in 41 minutes, and
+on commit 014edea with 11,735 cells and setup +404.3 ps WC. A first run without the gate cells met
+with 11,937 cells, because the enable flops then carry their own multiplexers.
 
 The rebalancer took 69 minutes with 4 threads. Its worst setup path runs from the visited region
 to the slot bitmap, and its tightest hold is in the temperature synchronizer. It was laid out on

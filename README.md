@@ -79,7 +79,7 @@ and ccache, fails if Verilator, slang, Yosys, SymbiYosys or their solvers are mi
 | `make mutants` | 34 deliberate one-line RTL faults (30 drawn, 4 put back from an earlier draw), each applied to a copy of `rtl/` and run against one named test or proved equivalent |
 | `make synth-pc` | one PC scheduler with its refresh slice, large build, synthesized for ASAP7 and timed at 400 MHz |
 | `make synth` | the full large build synthesized for ASAP7 and timed at 400 MHz |
-| `make pnr UNIT=<unit>` | one unit through the OpenROAD flow on ASAP7 at 400 MHz, WC and BC corners; `make pnr-all` runs every layout of `syn/pnr/units.txt` with its settings, and `make pnr-report` gives a row for each of them, failing on any that is missing or misses a check |
+| `make pnr UNIT=<unit>` | one unit through the OpenROAD flow on ASAP7 at 400 MHz, WC and BC corners; `make pnr-all` runs every layout of `syn/pnr/units.txt` with its settings, and `make pnr-report` gives a row for each of them from the records in `syn/pnr/records`, failing on any that is missing, stale or misses a check |
 | `make gate` | synthesizes the small build, checks its cell models against the platform's, checks from X in Icarus that it leaves reset with every control output known, then runs one top-level test on the netlist in Verilator |
 | `make model` | the Murphi models of the migration protocol (installs `rumur`) |
 
@@ -109,18 +109,22 @@ counted.
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 869 cells, 103 um², setup +758 ps WC and +1,167 ps BC, hold +59 ps WC and +27 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps; RTL before the R pick change, not laid out again | `make pnr UNIT=ingress_rd` |
 | ingress write path, laid out | as above | 55,165 cells, 7,271 um², setup +484 ps WC and +1,119 ps BC, hold +81 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=ingress_wr` with the pin settings of `doc/layout.rst` |
-| PC scheduler with refresh slice and its 32 clock gates, laid out on the RTL before idle row close | as above | 11,536 cells, 1,656 um², setup +330 ps WC and +1,230 ps BC, hold +62 ps WC and +32 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=pc_sched` |
+| PC scheduler with refresh slice and its 32 clock gates, laid out | as above | 12,076 cells, 1,719 um², setup +272 ps WC and +1,231 ps BC, hold +56 ps WC and +27 ps BC, 0 DRC, 0 unrouted (recorded) | `make pnr UNIT=pc_sched`, `make pnr-report` |
 | rebalancer, laid out on the RTL before the start check of review row 22 | as above | 18,685 cells, 1,708 um², setup +529 ps WC and +1,420 ps BC, hold +67 ps WC and +31 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=rebalancer` with the pin settings of `doc/layout.rst` |
 | data lane, laid out | as above | 29,547 cells and 13 macros, 5,512 um², setup +1,099 ps WC and +1,554 ps BC, hold +55 ps WC and +6 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=data_lane` with the pin settings of `doc/layout.rst` |
 | address map read pipeline, laid out | as above | 19,063 cells, 1,679 um², setup +777 ps WC and +1,407 ps BC, hold +97 ps WC and +45 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=addr_map PARAMS="HAS_DATA 0" FLOW_VARIANT=read CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` |
 | migration engine, laid out | as above | 35,766 cells (copy buffer in flops), 4,085 um², setup +925 ps WC and +1,655 ps BC, hold +84 ps WC and +30 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=migrate CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` and `CORE_UTILIZATION=30` |
-| register block sub-blocks, laid out | as above | decode 246 cells, APB 695 cells, control 7,388 cells (938 um², setup +741 ps WC and +1,170 ps BC, hold +84 ps WC and +38 ps BC), regions 8,381 cells (932 um², setup +691 ps WC and +1,090 ps BC, hold +104 ps WC and +47 ps BC), isolation 20,261 cells (2,280 um², setup +547 ps WC and +977 ps BC, hold +103 ps WC and +47 ps BC), tables 43,554 cells (5,053 um², setup +317 ps WC and +906 ps BC, hold +111 ps WC and +51 ps BC), each with 0 DRC and 0 unrouted | `make pnr UNIT=regs_<name>` with the settings of `syn/pnr/units.txt` |
+| register block sub-blocks, laid out | as above | decode 246 cells, APB 692 cells, control 7,414 cells (944 um², setup +686 ps WC and +1,142 ps BC, hold +84 ps WC and +38 ps BC), regions 8,347 cells (931 um², setup +689 ps WC and +1,086 ps BC, hold +104 ps WC and +47 ps BC), these four recorded; isolation 20,261 cells (2,280 um², setup +547 ps WC and +977 ps BC, hold +103 ps WC and +47 ps BC) on the RTL before the region disable fence, tables 43,554 cells (5,053 um², setup +317 ps WC and +906 ps BC, hold +111 ps WC and +51 ps BC); each with 0 DRC and 0 unrouted | `make pnr UNIT=regs_<name>` with the settings of `syn/pnr/units.txt`, `make pnr-report` |
 | small build from X in Icarus, control outputs known after reset | every one | met (551,960 cells with 640 clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 551,960-cell netlist with its clock gates (1,307 cycles in 4.8 s, after a 22.0-minute, 4.2 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,973,786 (the ingress 98,994 per port, the PC scheduler 10,834 per PC in this flow's mapping, the stack router 83,434 per stack, the register block 70,213) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +406.8 ps (stack router), before the router's urgent write rule, with which `bash syn/synth_unit.sh <folder> large hbc_stack_router` gives the router 83,851 cells and +394.3 ps | `make synth` |
 | `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since, with 136 more checks now | `bash .ci/run` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 70.1 minutes on 2026-12-20 at commit b8c497b (410 passed, 0 failed, 4 known failures run), of which make test 45.7 minutes, formal 331 s and mutants 876 s | `bash .ci/run` |
+
+A layout marked recorded has its reports in `syn/pnr/records`, and `make pnr-report` checks it
+against the current RTL. The other layout rows were made before records were kept, their build
+folders are gone, and `make pnr-report` lists those units as missing until they are laid out again.
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
