@@ -289,7 +289,7 @@ layout finished, and ``make pnr-report`` lists the unit as missing until it is l
      - +27.3
      - 0
      - 0
-     - none
+     - 8e84ac0
    * - ``hbc_pc_sched``
      - 12,076
      - 0
@@ -423,8 +423,9 @@ it. The decode is combinational, so its hold figures are those of the port delay
 The register isolation and tables sub-blocks were laid out on the RTL of commit ef6693f at 30%
 utilization with the pin settings above and ``CLOCK_PIN_KEEPOUT=1``, in 37 and 71 minutes with 4
 threads, peaking at 6.9 and 14.3 GB. The isolation sub-block changed afterwards, when the REGION_CFG
-write that disables a region was fenced. The refresh tick generator was laid out on the RTL of commit
-fdb9672. Its first layout, of 334 cells, was made on an earlier RTL of the unit.
+write that disables a region was fenced. The refresh tick generator was laid out again on the RTL of
+commit 8e84ac0 in 6 minutes, with the same figures as its layout on commit fdb9672. Its first
+layout, of 334 cells, was made on an earlier RTL of the unit.
 
 The PC scheduler was laid out on the RTL of commit 8e84ac0, with idle row close and with the refresh
 timers counting up as ages compared with the spacings in force. It met every check with 12,076 cells

@@ -106,7 +106,7 @@ counted.
 | cover points hit, none counted in reset | every one | 65 of 65 in the test plan, from the data of the CI run below | `make coverage` |
 | formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 331 s on 2 cores in the CI run below | `make formal` |
 | mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 876 s on 2 cores in the CI run below | `make mutants` |
-| refresh tick generator, laid out | routed, no DRC, no negative slack | 869 cells, 103 um², setup +758 ps WC and +1,167 ps BC, hold +59 ps WC and +27 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=refresh_tick` |
+| refresh tick generator, laid out | routed, no DRC, no negative slack | 869 cells, 103 um², setup +758 ps WC and +1,167 ps BC, hold +59 ps WC and +27 ps BC, 0 DRC, 0 unrouted (recorded) | `make pnr UNIT=refresh_tick`, `make pnr-report` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps; RTL before the R pick change, not laid out again | `make pnr UNIT=ingress_rd` |
 | ingress write path, laid out | as above | 55,165 cells, 7,271 um², setup +484 ps WC and +1,119 ps BC, hold +81 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=ingress_wr` with the pin settings of `doc/layout.rst` |
 | PC scheduler with refresh slice and its 32 clock gates, laid out | as above | 12,076 cells, 1,719 um², setup +272 ps WC and +1,231 ps BC, hold +56 ps WC and +27 ps BC, 0 DRC, 0 unrouted (recorded) | `make pnr UNIT=pc_sched`, `make pnr-report` |
