@@ -1050,6 +1050,9 @@ void test_migration_live(TopBench& tb, TestResult& result) {
     tb.program(layout);
     traffic();
     tb.run(3000);
+  } else {
+    // With one stack there is no migration, so the traffic runs on to reach as many compared beats.
+    tb.run(3000);
   }
   tb.drain();
   tb.check_counters();
