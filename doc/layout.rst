@@ -390,16 +390,16 @@ layout finished, and ``make pnr-report`` lists the unit as missing until it is l
      - 0
      - 9fd714a
    * - ``hbc_regs_isolation``
-     - 20,261
+     - 20,255
      - 0
-     - 2,280
-     - +547.1
-     - +102.6
-     - +977.2
-     - +47.0
+     - 2,279
+     - +497.9
+     - +106.1
+     - +998.3
+     - +49.0
      - 0
      - 0
-     - none
+     - 8e84ac0
    * - ``hbc_regs_tables``
      - 43,554
      - 0
@@ -420,10 +420,10 @@ iterations. Its first run, on an earlier RTL at the pin settings above without t
 had left two metal spacing violations on M5 between the clock pin and the ``decode_q`` pins beside
 it. The decode is combinational, so its hold figures are those of the port delays alone.
 
-The register isolation and tables sub-blocks were laid out on the RTL of commit ef6693f at 30%
-utilization with the pin settings above and ``CLOCK_PIN_KEEPOUT=1``, in 37 and 71 minutes with 4
-threads, peaking at 6.9 and 14.3 GB. The isolation sub-block changed afterwards, when the REGION_CFG
-write that disables a region was fenced. The refresh tick generator was laid out again on the RTL of
+The register isolation sub-block was laid out again on the RTL of commit 8e84ac0, with the region
+disable fence, at 30% utilization with the pin settings above and ``CLOCK_PIN_KEEPOUT=1``, in 48
+minutes with 4 threads, peaking at 6.9 GB. The tables sub-block was laid out with the same settings
+on the RTL of commit ef6693f in 71 minutes, peaking at 14.3 GB, before records were kept. The refresh tick generator was laid out again on the RTL of
 commit 8e84ac0 in 6 minutes, with the same figures as its layout on commit fdb9672. Its first
 layout, of 334 cells, was made on an earlier RTL of the unit.
 
