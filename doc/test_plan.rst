@@ -1111,24 +1111,21 @@ cover point counts while its unit's reset is asserted.
      - measured
    * - line points of ``rtl/``
      - 90% or more
-     - 568 of 570 (99.6%)
+     - 572 of 574 (99.7%)
    * - branch points of ``rtl/``
      - 90% or more
-     - 761 of 764 (99.6%)
+     - 766 of 768 (99.7%)
    * - cover points hit
      - every one
-     - 65 of 65
+     - 69 of 69
 
-The urgent points ``c_urgent_admitted`` and ``c_urgent_checked`` were added after that run. The
-router testbench alone, run with ``COVERAGE=1`` in a copy and read by ``make coverage``, hit each
-193 times, and hbc_stack_router reached 42 of 42 lines and 68 of 68 branches in it.
+In that run ``c_urgent_admitted`` and ``c_urgent_checked`` were hit 769 and 264 times and
+``cov_pick_past_older`` 567,447 times.
 
 Every design unit is at 100% except three.
 
-* hbc_sched_derive (8 of 8 lines, 22 of 24 branches). The zero age period (an age cap of 0 or 1)
-  is never run, because no test programs it. The other missed branch, the saturation of
-  ``refpb_gap`` (tRFCpb at least 1,022 cycles above tRREFD), left the RTL after this run, when the
-  refresh timers became ages.
+* hbc_sched_derive (8 of 8 lines, 19 of 20 branches). The zero age period (an age cap of 0 or 1)
+  is never run, because no test programs it.
 * hbc_migrate (50 of 51 lines, 68 of 68 branches). The ``default`` arm of the phase case is never
   run.
 * hbc_rebalancer (30 of 31 lines, 57 of 58 branches). The ``default`` arm of its state case is

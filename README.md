@@ -102,9 +102,9 @@ counted.
 | host bandwidth lost while that migration runs | 10% of one port or less | R 0.009 and W 0.004 beats per cycle summed over the four ports (0.2% each); small build R 0.068 (5.8%) and W 0.052 (5.5%) summed over its two ports | `make test` (top_mig_rate_cap, top_mig_small_rate_cap) |
 | PC scheduler with refresh slice, cells | under 6,000 | 10,631 with idle row close built in (missed, listed), against 10,583 before the refresh timers counted up, when the build without idle close was 10,363 | `make synth-pc` |
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +693.6 ps | `make synth-pc` |
-| line and branch coverage of `rtl/` | 90% or more | 568 of 570 line points (99.6%), 761 of 764 branch points (99.6%) | `make coverage` |
-| cover points hit, none counted in reset | every one | 65 of 65 in the test plan, from the data of the CI run below | `make coverage` |
-| formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 331 s on 2 cores in the CI run below | `make formal` |
+| line and branch coverage of `rtl/` | 90% or more | 572 of 574 line points (99.7%), 766 of 768 branch points (99.7%) | `make coverage` |
+| cover points hit, none counted in reset | every one | 69 of 69 in the test plan, from the data of the CI run below | `make coverage` |
+| formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 449 s on 2 cores in the CI run below | `make formal` |
 | mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 876 s on 2 cores in the CI run below | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 869 cells, 103 um², setup +758 ps WC and +1,167 ps BC, hold +59 ps WC and +27 ps BC, 0 DRC, 0 unrouted (recorded) | `make pnr UNIT=refresh_tick`, `make pnr-report` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps; RTL before the R pick change, not laid out again | `make pnr UNIT=ingress_rd` |
