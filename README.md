@@ -119,8 +119,8 @@ counted.
 | small build netlist, one top-level test | passes | one_pc_single passes on the 551,960-cell netlist with its clock gates (1,307 cycles in 4.8 s, after a 22.0-minute, 4.2 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,973,786 (the ingress 98,994 per port, the PC scheduler 10,834 per PC in this flow's mapping, the stack router 83,434 per stack, the register block 70,213) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +406.8 ps (stack router), before the router's urgent write rule, with which `bash syn/synth_unit.sh <folder> large hbc_stack_router` gives the router 83,851 cells and +394.3 ps | `make synth` |
-| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since, with 136 more checks now | `bash .ci/run` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 70.1 minutes on 2026-12-20 at commit b8c497b (410 passed, 0 failed, 4 known failures run), of which make test 45.7 minutes, formal 331 s and mutants 876 s | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 147.4 minutes on 2026-12-20 at commit b8eb283 (504 passed, 2 failed, 4 known failures run), missed, listed, of which make test 112.0 minutes, formal 449 s and mutants 1,350 s; the two failures (small migration_live's compared-beat floor and mutant row 13's line) were fixed after it and re-run alone | `bash .ci/run` |
 
 A layout marked recorded has its reports in `syn/pnr/records`, and `make pnr-report` checks it
 against the current RTL. The other layout rows were made before records were kept, their build
@@ -147,5 +147,6 @@ Every missed target, listed failing test and open weakness is given with its rea
 - the small build sustains R 0.735 to 0.741 and W 0.367 to 0.370 beats per cycle per port with
   idle row close, against 0.9 and 0.45, after the router window and idle row close were built and a
   deeper window was tried (`make test`),
-- CI takes 70.1 minutes on two cores against the half hour it aims at,
+- CI took 147.4 minutes on two cores of a loaded machine, against the 120-minute limit and the
+  half hour it aims at,
 - not every unit has a finished layout yet, so release 1.0 is not declared (`make pnr-report`).
