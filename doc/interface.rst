@@ -40,6 +40,22 @@ bank[3:2]), 32K rows and 16 lines of 64 bytes per row, so a PC holds 512 MB.
 Clock and reset
 ---------------
 
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - meaning
+   * - clk
+     - in
+     - 1
+     - the one clock of the block, 400 MHz
+   * - rst_n
+     - in
+     - 1
+     - block reset, asynchronous and active low
+
 ``rst_n`` is asynchronous and active low. It is synchronized inside the block, so the block leaves
 reset two cycles after ``rst_n`` rises. A reset in mid-operation returns every unit to its reset
 state. Outstanding AXI transactions are dropped without a response, every table and register returns
@@ -164,8 +180,8 @@ AXI4 rules. A narrow beat's bytes sit on the byte lanes of its address within th
 Every run of consecutive beats that falls in one line is served by one line access, which we call a
 line segment. A burst touches at most 64 lines. A WRAP burst whose wrap container is larger than a
 line and whose address is not line aligned has one segment more than lines, because its first line
-is served twice (for its first beats, and for its last beats after the wrap). Both accesses count in
-CNT_RD_LINES or CNT_WR_LINES, and another access to that line can fall between them.
+is served twice (for its first beats, and for its last beats after the wrap), and another access to
+that line can fall between them. Register map gives how such a line counts.
 
 * A narrow read beat carries the whole 64-byte line on all 64 byte lanes.
 * Write beats of one segment are merged, and the later beat wins on a byte that two beats write.
@@ -260,21 +276,72 @@ Responses and order
   fit in the 128 entries, counting the entries of segments whose every beat has moved into the R
   output queue as free, and then three more bursts of any length. ARREADY is then low until R
   beats are taken.
+* The R output queue takes the first four beats that the rotation picks among the ready segments,
+  and neither the order in which data arrives nor the rotation can be seen at the ports. The
+  count of the rule above is therefore exact only where every such choice frees the same number of
+  entries, as when every segment is one beat or every segment is longer than four beats. Otherwise
+  it lies between the counts for the fewest and for the most entries that four beats can free.
+* AW is taken into a two-entry AW FIFO whenever it has room. The burst at its head moves to the
+  decode register when that is free, and leaves it once the burst ahead of it has taken its last W
+  beat and one of the port's 64 write records is free. A burst answered with an error at decode also
+  waits until the error of the previous such burst of the channel has been passed to the error log.
+  A record is freed when the burst's B is loaded into the B output register, so at most 64 write
+  bursts wait between the decode register and that register. With BREADY held low and every W beat
+  offered, a port therefore takes 68 write bursts (one B waiting, 64 records, the decode register
+  and the AW FIFO), and AWREADY is then low until a B is taken.
+* W beats are taken into a queue of four beats whenever it has room, also ahead of their AW. The
+  queue is drained only by the burst that has left the decode register, one beat per cycle, and
+  the last beat of each line segment only while the port's write request register is free and no
+  fence holds the ingress exit. WREADY is therefore low while four beats wait. B backpressure stops
+  W only once every record is taken, because the burst in the decode register then cannot leave it.
 
 Register port
 -------------
 
-The register port is a 32-bit APB slave (``apb_psel``, ``apb_penable``, ``apb_pwrite``,
-``apb_paddr[15:0]``, ``apb_pwdata``, ``apb_prdata``, ``apb_pready``, ``apb_pslverr``). PREADY is high
-in every access phase except those of an EXTENT or OWNER write and of a REGION_CFG write that disables
-an enabled region, which can be extended as described in Extent and owner writes. A write takes
-effect at the edge that ends its access phase. PRDATA is captured at the edge that ends the setup
-phase, from the register's value in the setup cycle, and is held through the access phase. A status
-that changes at edge n is therefore returned by a read whose setup phase ends at edge n + 1 or later,
-and a read right after a write returns the written value.
-An access to an unmapped address, a write to a read-only register and a refused write complete with
-PSLVERR, and a refused write changes nothing. Unmapped reads return 0.
-Byte strobes are not supported; every write is a full word.
+The register port is a 32-bit APB slave without PPROT and PSTRB. The table lists the interrupt
+output with it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - width
+     - meaning
+   * - apb_psel, apb_penable, apb_pwrite
+     - in
+     - 1 each
+     - APB select, enable and write
+   * - apb_paddr
+     - in
+     - 16
+     - byte address of the register
+   * - apb_pwdata
+     - in
+     - 32
+     - write data, every write is a full word
+   * - apb_prdata
+     - out
+     - 32
+     - read data
+   * - apb_pready, apb_pslverr
+     - out
+     - 1 each
+     - APB ready and error
+   * - irq
+     - out
+     - 1
+     - interrupt, registered, high while INT_STATUS and INT_ENABLE share a set bit (Error log and interrupt)
+
+PREADY is high in every access phase except those of an EXTENT or OWNER write and of a REGION_CFG
+write that disables an enabled region, which can be extended as described in Extent and owner
+writes. A write takes effect at the edge that ends its access phase. PRDATA is captured at the edge
+that ends the setup phase, from the register's value in the setup cycle, and is held through the
+access phase. A status that changes at edge n is therefore returned by a read whose setup phase ends
+at edge n + 1 or later, and a read right after a write returns the written value. An access to an
+unmapped address, a write to a read-only register and a refused write complete with PSLVERR, and a
+refused write changes nothing. Unmapped reads return 0. An address with ``apb_paddr[1:0]`` not 0 is
+unmapped.
 
 PREADY is high while the block is in reset. With r the first edge at which ``rst_n`` is sampled high
 after a reset, the register block changes first at edge r + 2. An access whose setup phase ends at
@@ -348,15 +415,15 @@ device granules that the build lacks are unmapped.
    * - 0x300
      - MIG_CTRL
      - WO
-     - [0] write 1 to start a migration of MIG_REGION. Refused while a migration runs or in automatic mode. Reads 0
+     - [0] write 1 to start a migration of MIG_REGION. Refused while a migration runs or in automatic mode, whatever bit 0 holds. A write of 0 that is not refused does nothing. Reads 0
    * - 0x304
      - MIG_STATUS
      - RO
-     - [0] busy (0), [2:1] result of the last start check (0 accepted, 1 two staging entries share a slot, 2 a target slot is in use in the current table) (0), [13:8] current bucket (0)
+     - [0] busy (0), [2:1] result of the last start check (0 accepted, 1 two staging entries share a slot, 2 a target slot is in use in the current table) (0), [13:8] current bucket (0), as in Migration
    * - 0x308
      - MIG_PTR
      - RO
-     - [22:0] in the large build and [20:0] in the small, lowest unfinished bucket offset of the current bucket (0)
+     - [22:0] in the large build and [20:0] in the small, lowest unfinished bucket offset of the current bucket (0), as in Migration
    * - 0x30C
      - MIG_REGION
      - RW
@@ -416,7 +483,7 @@ device granules that the build lacks are unmapped.
    * - 0x1000 + 0x20r
      - REGION_BASE[r]
      - RW
-     - device line address of the region's first line (0)
+     - [28:0] in the large build and [26:0] in the small, device line address of the region's first line (0)
    * - 0x1004 + 0x20r
      - REGION_CFG[r]
      - RW
@@ -424,7 +491,7 @@ device granules that the build lacks are unmapped.
    * - 0x1008 + 0x20r + 8s
      - REGION_STACK_BASE[r][s]
      - RW
-     - stack line address of the region's slot 0 on stack s (0)
+     - [27:0] in the large build and [26:0] in the small, stack line address of the region's slot 0 on stack s (0)
    * - 0x100C + 0x20r + 8s
      - REGION_SHARE[r][s]
      - RW
@@ -432,11 +499,11 @@ device granules that the build lacks are unmapped.
    * - 0x2000 + 0x100p + 4g
      - EXTENT[p][g]
      - RW
-     - [DEV_GRAN_W-1:0] device granule, [31] valid (0)
+     - [6:0] in the large build and [4:0] in the small, device granule, [31] valid (0)
    * - 0x3000 + 4d
      - OWNER[d]
      - RW
-     - [1:0] owning port, [31] valid (0)
+     - [1:0] in the large build and [0] in the small, owning port, [31] valid (0)
    * - 0x4000 + 0x100r + 4i
      - TABLE[r][i]
      - RW
@@ -446,10 +513,30 @@ device granules that the build lacks are unmapped.
      - RW
      - [6:0] slot, [8] stack (0)
 
+Bits outside the fields of this table read 0, and writes ignore them, so no write is refused for
+what it holds there. A field that is narrower in one build takes the low bits of the write data at
+its position there. In the small build an OWNER write therefore keeps bit 0 of the port alone, and a
+write that names port 2 or 3 gives the granule to port 0 or 1, which is listed in
+``doc/known_issues.rst``. Software must write only ports that the build has. In the small build
+THERM_STATUS bit 1 and [23:16] read 0, and a TABLE or STAGING write with bit 8 set is refused,
+because stack 1 does not exist. REGION_CFG of a disabled region takes and reads back any size from
+0 to 31, because the size range is checked only by a write that enables the region.
+
 Counters are 32 bits wide, reset to 0 and wrap. Every event is counted, and the events of several
 ports or PCs in one cycle are added together. A REFpb or REFab registered at edge n is counted at
 edge n + 3. An error counts in CNT_ISO_ERR or CNT_REGION_ERR two edges after it reaches the error
 log. The C header ``sw/include/hbc_regs.h`` gives every offset, field and reset value.
+
+CNT_RD_LINES and CNT_WR_LINES count a line two edges after the edge at which its port hands it to
+the address map. Lines that the map then finds outside every region are counted, and revoked lines
+are not. Every line of a write burst is thus counted by the first edge at which its BVALID is
+high, and every read line by the first edge at which RVALID is high for its segment, so a counter
+read whose setup phase ends at or after that edge includes the line. CNT_MIG_LINES counts a copy two
+edges after the engine hands its copy write to the address map, which is before the swap (edge w),
+so a read made after MIG_STATUS busy is seen clear returns the final count. The line counters and
+the line errors count line segments. The first line of a WRAP burst that is served twice (Bursts)
+counts twice in CNT_RD_LINES or CNT_WR_LINES, and twice in CNT_REGION_ERR or CNT_ISO_ERR where both
+of its segments fail, because each segment is mapped and checked at the ingress exit on its own.
 
 Refused writes
 ~~~~~~~~~~~~~~
@@ -473,7 +560,13 @@ Refused writes
   (its table is replaced at the swap), if the stack does not exist, or if the slot is not below the
   region's slot budget on that stack.
 * STAGING writes are refused while a migration runs, in automatic mode, if the stack does not exist,
-  or if the slot is not below MIG_REGION's budget on that stack.
+  or if the slot is not below MIG_REGION's budget on that stack. The budget is checked only by the
+  write itself. A later MIG_REGION write, or a REGION_SHARE write that lowers the budget of a
+  disabled MIG_REGION, leaves the entries as they are, and neither the start check nor a REGION_CFG
+  write that enables the region checks them again. The same holds for TABLE entries when
+  REGION_SHARE of their disabled region is lowered. Software must keep every entry below its
+  region's budget, because an entry past it places the bucket in slots that another region may use.
+  This is listed in ``doc/known_issues.rst``.
 * MIG_CTRL and MIG_REGION writes are refused while a migration runs or in automatic mode.
 
 Extent and owner writes
@@ -562,8 +655,26 @@ change at that edge.
   with its address handshake at edge h leaves the decode register at edge h + 2, so its error
   reaches the log at edge h + 4. Both channels of every port have this same latency, so error
   bursts taken at the same edge on idle channels of different ports are logged together.
-* A line error reaches the log a few cycles after the line is revoked at the ingress exit or found
-  outside every region, with no fixed delay from its handshake.
+* A line error reaches the log at least four edges after the edge at which its line is revoked at
+  the ingress exit, and at least four (write) or five (read) edges after the edge at which the
+  address map takes a line that lies outside every region. For the first line of a burst with its
+  address handshake at edge h, on an idle channel and map and with its W beats already taken, that
+  is edge h + 7 for a revoked line and h + 8 (write) or h + 9 (read) for a line outside every
+  region. A line error never reaches the log earlier than these edges.
+* A line error has no upper bound in cycles from its handshake, because its line waits for the
+  request register and the map, and its report waits for the port's other sources and for the line
+  errors of its channel already waiting. A read channel passes at most one line error to the turns
+  every two edges, lowest read tracker entry first, and a write channel one per edge, lowest write
+  record first, which need not be the order in which they occurred.
+* The responses bound it. No beat of a read segment is sent before the segment's error has been
+  passed to the turns, so that error reaches the log by the edge after the first edge at which
+  RVALID is high for the segment. A write burst's B waits in the same way, so each of its line
+  errors reaches the log by the third edge after the first edge at which its BVALID is high.
+* So where a line error and another error, or a W1C write of ERR_STATUS, fall inside the window
+  that these rules leave, either can come first. ERR_INFO and ERR_ADDR may then hold either error,
+  ERR_STATUS bit 8 is set once both have reached the log, and the clear may or may not take the
+  line error's bit. CNT_ISO_ERR, CNT_REGION_ERR and INT_STATUS bit 0 follow the log edge of each
+  error as given above.
 
 INT_STATUS bit 0 is set by every error, bit 1 when a migration completes, bit 2 when a start is
 refused, and bit 3 when the rebalancer leaves a region for lack of a free slot. ``irq`` is high while
@@ -629,10 +740,23 @@ MIG_STATUS busy reads 1 from the cycle after an accepted MIG_CTRL write, and STA
 MIG_CTRL writes are refused from then on. In automatic mode the migration runs, and MIG_STATUS busy
 reads 1, from the cycle of the rebalancer's start, which is the cycle after its 64th staging write.
 A REGION_CFG write to MIG_REGION whose access phase ends in that cycle is refused, like every later
-one until the migration ends. The start check reads the 64 entries one per cycle, so a refused start
-keeps busy set for about 70 cycles. The result code in MIG_STATUS[2:1] is valid once busy has
-cleared, so software polls busy. INT_STATUS bit 2 of a refused start, like bit 1 of a completed
-migration, is set at the edge after the one at which busy clears.
+one until the migration ends.
+
+The start check reads the 64 entries one per cycle. With e the edge that ends the access phase of
+the accepted MIG_CTRL write, the check ends at edge e + 67, and at edge s + 66 for the rebalancer's
+start in cycle s. MIG_STATUS[2:1] holds the result of the previous check (0 after reset) up to that
+edge and the new result from it. A refused start clears busy at the same edge, and INT_STATUS bit 2
+is set at the edge after it (e + 68 or s + 67), so ``irq`` follows from e + 69 or s + 68 when bit 2 is
+enabled. A STAGING, MIG_REGION or MIG_CTRL write after a refused software start is therefore refused
+if its access phase ends at edge e + 67 or earlier, and taken if it ends later. An accepted start
+keeps busy set. Where no bucket moves, because the staging table equals the current one or
+MIG_REGION is disabled, the swap follows at edge e + 69 (s + 68), so busy clears at e + 71
+(s + 70).
+
+The check compares the staging table only with the current table of MIG_REGION, so it passes a
+disabled region as well. No bucket of a disabled region moves and no line is copied, and the swap
+still makes the staging table the region's current table. The region's REGION_BASE,
+REGION_STACK_BASE and REGION_SHARE stay writable during such a migration, and no copy reads them.
 
 The refusals end with busy. A STAGING, MIG_REGION or MIG_CTRL write, and a TABLE or REGION_CFG write
 to MIG_REGION, is refused for the migration if its access phase ends at or before the edge at which
@@ -642,6 +766,15 @@ busy clears. A write whose access phase ends at a later edge is subject only to 
 The engine copies the moving buckets one at a time, lowest index first, and each bucket line by line
 from offset 0 upwards, at a rate set by MIG_RATE. It holds host requests to the lines being copied.
 
+MIG_STATUS[13:8] and MIG_PTR show the walk. After an accepted start MIG_PTR returns to 0 at edge
+e + 67, and [13:8] takes the lowest moving bucket at edge e + 68. Within a bucket MIG_PTR is the
+lowest offset whose copy has not finished. When a bucket is done MIG_PTR reads its line count,
+2^(size - 6), for one cycle (0 for a region of the whole device, where the count wraps), and then
+[13:8] names the next moving bucket and MIG_PTR returns to 0. After the last bucket both keep the
+last bucket and its line count until the next accepted start. A start that moves no bucket sets
+MIG_PTR to 0 and leaves [13:8] as it was. The start check and a refused start change neither field,
+and both read 0 after reset.
+
 When the last bucket is done, the staging table becomes the region's current table at one edge
 (edge w), and the staging table keeps the same contents. MIG_STATUS busy clears at edge w + 2 and
 INT_STATUS bit 1 is set at edge w + 3. A TABLE write to MIG_REGION cannot meet the swap, because it
@@ -649,13 +782,20 @@ is refused until busy clears. A TABLE read whose setup phase ends at edge w + 1 
 new entry, which covers every read made after busy is seen clear. The move is invisible to hosts. No write is lost or duplicated, and a read
 returns what it would have returned without the migration. CNT_MIG_LINES counts lines copied.
 
-The rate is kept as tokens of 1/256 line. Every cycle adds MIG_RATE.rate tokens, every line copied
-takes 256 in the cycle its copy starts, and the count is capped at 256 times MIG_RATE.burst (256 for
-a burst of 0). Over any c consecutive cycles the engine therefore starts at most
-c x rate / 256 + max(burst, 1) lines. Tokens also gather while no migration runs, up to the cap, and they
-are cleared only by a block reset. MIG_RATE can be written at any time, and is not refused while a
-migration runs. A rate of 0 stops the copy, so a started migration then stays busy, with its
-refusals, until a nonzero rate is written.
+The rate is kept as tokens of 1/256 line. A copy starts only in a cycle that begins with 256 tokens
+or more, and takes 256. At every edge the cycle's MIG_RATE.rate is added, and the count is then
+capped at 256 times MIG_RATE.burst (256 for a burst of 0). Over any c consecutive cycles the engine
+therefore starts at most c x rate / 256 + max(burst, 1) lines. Tokens also gather while no
+migration runs, up to the cap, and they are cleared only by a block reset.
+
+MIG_RATE can be written at any time, and is not refused while a migration runs. A write that ends
+its access phase at edge n is used from cycle n + 1, so a lower burst clips the count held to the
+new cap at edge n + 1, and a start in cycle n + 1 still draws on the count held before. Where
+MIG_RATE changes, the bound above reads as max(burst, 1) plus the rate / 256 of each of the c
+cycles, with burst as it stood in the cycle before the first of them. A rate of 0 stops the copy
+once the count falls below 256, which takes at most max(burst, 1) more starts, with burst as it
+stood before the write. A started migration then stays busy, with its refusals, until a nonzero
+rate is written.
 
 In automatic mode the rebalancer visits the enabled regions in turn. While one stack is hot and
 another is not, it moves up to REBAL_CTRL.step entries of the region from the hot stack to the
@@ -698,7 +838,10 @@ the walk pauses one cycle for every slot in use that it passes over. The pauses 
 write of the moved entry that takes the next free slot. Each write sets MIG_REGION to the region.
 An unmoved entry is written as it stands in the current table. The start follows in the cycle after
 the 64th write (cycle s). Whether the start is made or dropped, the count begins again in cycle
-s + 4 at the earliest, and after a start that was made, once the migration has ended.
+s + 4 at the earliest. After a start that was made it begins in the first cycle after the edge at
+which MIG_STATUS busy clears, which is cycle w + 3 for a migration that swaps at edge w and cycle
+s + 67 for a start that the check refuses. Edge n of the next visit then follows at
+w + 2 + REBAL_INTERVAL or s + 66 + REBAL_INTERVAL, with REBAL_INTERVAL 0 taken as 1.
 
 A visit is dropped without a start if automatic mode is clear, a migration runs or its region is
 disabled in any cycle from edge n + 1 to the cycle of the start. A CTRL write that clears automatic
@@ -1019,10 +1162,12 @@ Where requests meet
 Same host, same line
   A line here is a device line. Two host addresses of one port whose extent entries name the same
   device granule reach the same device lines, so they meet as one line. Writes take effect in AW
-  order. A read whose AR handshake comes after the B of a write sees that write. A read and a write that are in flight together may see either order. The read returns the
-  line as it stood after some prefix of that line's writes in AW order, containing at least every
-  write whose B came before the read's AR and at most the writes whose AW came before the read's
-  beat. The same holds per line segment within a burst.
+  order. A read whose AR handshake is at or after the edge of a write's B handshake sees that
+  write, also when the two handshakes share an edge. A read and a write that are in flight together
+  may see either order. The read returns the line as it stood after some prefix of that line's
+  writes in AW order, containing at least every write whose B handshake was at or before the edge
+  of the read's AR handshake and at most the writes whose AW handshake was at an edge before the
+  read's beat. The same holds per line segment within a burst.
 
 Different hosts
   They never meet on one line, because the owner table gives every device granule one port. When a
@@ -1047,8 +1192,9 @@ Two requesters on one PC queue, lane or reorder slot
   they never change data or responses, only timing.
 
 Table and register writes during traffic
-  A burst whose address handshake comes after an extent, owner or region-enable write completes is
-  decoded with the new value, and a burst accepted earlier may be decoded with either value. For a
+  A burst whose address handshake is at or after the edge that ends the access phase of an extent,
+  owner or region-enable write is decoded with the new value, also when the two share an edge, and
+  a burst whose handshake is at an earlier edge may be decoded with either value. For a
   region-enable write the choice is made for each line of such a burst on its own, so its lines that
   reach the address map up to the cycle of the write can see either value. After an
   extent or owner write, the lines of such a burst are checked one by one at the ingress exit against

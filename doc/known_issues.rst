@@ -75,6 +75,10 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The formal harness moves one bucket, and with one moving bucket the map takes the new slot anyway. Only simulation catches this fault. Planted in a copy of the map for the buckets that move, it fails map_swap of the map testbench in both builds on the location of its requests, and 9 of the 17 top-level migration tests in the large build, 6 of the 13 in the small build and migration_live in the large build, each on reads that miss the model and on the map checker. It is not a row of the mutant table, so ``make mutants`` does not run it.
    * - The checkers of the primitives run in simulation only, and the synchronizer checkers see one clock.
      - No formal harness reads them, so the proofs of the scheduler, ingress and migration do not assert the age matrix order, the FIFO order or the RAM port rule. The benches drive the temperature inputs on the clock, so ``hbc_sync_chk`` checks only the latency and the reset value, and a code that comes out as a mix of old and new bits is left to the rebalancer's agreement filter.
+   * - In the small build an OWNER write that names port 2 or 3 gives the device granule to port 0 or 1.
+     - The port field is one bit wide there, and the register block keeps bit 0 of the write data and does not refuse the write. In a scratch run of the small build, OWNER[2] = 0x8000_0002 (port 2, which the build lacks) read back 0x8000_0000, and with EXTENT[0][5] naming device granule 2 a read by port 0 returned OKAY with the data that port 1 had written there, while port 1's own read of the line returned DECERR. Isolation would need the write refused, or the granule left with no owner so that port 0 gets DECERR. Software must name only ports that the build has. Refusing a port at or above the port count with PSLVERR is an RTL change that was not made while the RTL is frozen for the layouts. The interface specification (Register map) gives the behaviour, and field_bits of the register testbench checks it.
+   * - A STAGING or TABLE entry is checked against its region's budget only when it is written, so a migration can place a bucket in slots that another region uses.
+     - The budget of a STAGING write is that of the region MIG_REGION names at the time. A later MIG_REGION write, a lower REGION_SHARE of a disabled region, the start check and the enable look at the entries no more, and the migration engine and the address map never read a budget. In a scratch run of the small build, region 0 of port 0 and region 2 of port 1 had 64 slots each, the slots of region 2 starting right after those of region 0. STAGING was written with MIG_REGION naming region 1 (budget 128) and entry 5 at slot 100, and then MIG_REGION was set to 0 and MIG_CTRL written. Every write was taken, the start check passed, and bucket 5 of region 0 was copied onto slot 36 of region 2, so all 64 lines of that bucket of port 1 then read back port 0's data. A refusal would be expected at the start or at the MIG_REGION write. Software must keep every entry below its region's budget. Checking the entries again at the start and at the enable is an RTL change that was not made while the RTL is frozen. The interface specification (Refused writes) gives the rule, and budget_at_write of the register testbench checks that the entries stay as written.
    * - The block does not check that the slots of a table are distinct or that regions do not overlap.
      - Two entries that name one slot, or two regions that share slots, make their lines share DRAM locations. The interface specification (Address mapping) gives the results as undefined, and only a migration's start check refuses a staging table whose entries share a slot.
    * - Timing writes with commands in flight are checked at the spacings the tests aim at.

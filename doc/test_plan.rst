@@ -404,12 +404,63 @@ written in each test from the rule of the interface specification.
      - locked_phy_edge (``dv/top``)
      - TIM_FAW, TIM_RTW and SCHED_CTRL with one stack's PHY rising at the access end (refused) or one
        edge later (taken), PSLVERR and read-back
+   * - bits outside the fields and the build's field widths (Register map)
+     - field_bits (``dv/regs``)
+     - all-ones writes to REGION_BASE, REGION_STACK_BASE, EXTENT and OWNER, sizes 0 and 31 of a
+       disabled region, OWNER naming ports 0 to 3 in each build (read-back and the owner output), and
+       MIG_CTRL writes with bit 0 clear
+   * - the budget checked only by the entry's own write (Refused writes)
+     - budget_at_write (``dv/regs``)
+     - a STAGING entry kept across a MIG_REGION write to a region with a lower budget and across a
+       lower REGION_SHARE, a TABLE entry kept across a lower budget, the enable and the start taken
+       with both entries past the budget, and REGION_BASE, REGION_STACK_BASE and REGION_SHARE of a
+       disabled MIG_REGION taken during its migration
+   * - the end of the start check and the walk fields (Migration)
+     - refuse_shared_slot, refuse_target_in_use, refuse_both, nothing_moves, region_disabled,
+       one_stack_refusals, back_to_back (``dv/mig``)
+     - busy, the result code and the refusal at the 66th edge after the cycle of the start, the swap
+       of a start that moves nothing two edges later and its end at the 70th edge, MIG_STATUS[13:8]
+       and MIG_PTR held through the check and through a refused start after a migration, and the
+       last bucket with its line count after every migration
+   * - a lower burst and a rate of 0 (Migration)
+     - burst_lowered, rate_zero (``dv/mig``)
+     - the engine's token model against every line start after the burst falls from 15 to 1 with a
+       full count, and exactly three starts from a count of three lines at a rate of 0, with busy held
 
 The swap edge w and the log edge of a line error are not seen at the ports, so end_edges and
 counter_error_edge run the same seed and stimulus several times in new benches and change only
 the register reads and their parity. Both check that the replays agree (the column commands of
 every run in end_edges, the handshake edge in counter_error_edge). In both builds the migration
 of the disabled region issued no column command, so its w comes before the PCs leave their recovery.
+
+Some rules of the interface specification are checked in part or not at all.
+
+* The rebalancer's first counted cycle after a start that was made (Rebalancer visits) is checked
+  in pieces. The rebalancer bench counts from the first cycle in which the engine's busy is low, the
+  migration bench checks the edge at which busy falls after a refused start or one that moves
+  nothing, and end_edges checks busy at w + 2.
+* No bench checks the edges of CNT_RD_LINES and CNT_WR_LINES against BVALID and RVALID (Register
+  map). A scratch run of the small build, with 200 bursts of 1 to 8 lines on port 0, a third of
+  them outside every region, and BREADY and RREADY high in 60% of cycles, found every line counted
+  at least one cycle before the first edge at which its BVALID was high and four before its
+  segment's first RVALID.
+* No bench checks the edges of line errors at the log (Error log and interrupt). In a scratch run of
+  the small build, single lines on idle channels reached the log at h + 9 (read outside every
+  region), h + 8 (write outside every region) and h + 7 (read revoked by an OWNER write that ended
+  two edges after the handshake). Over 60 write bursts of 1 to 16 lines outside every region, with
+  read burst errors of the same port taking turns, the last line error reached the log at most one
+  edge after the first edge at which BVALID was high, against the bound of three. With all four
+  error sources of port 0 busy, the k-th of 582 read line errors outside every region reached the
+  log at most one edge after the first RVALID of the k-th such segment, which is the bound.
+* No bench counts the write bursts a port takes with BREADY held low (Responses and order). The
+  scratch run took 68 with every W beat offered, as the rule gives, and 4 with W held back.
+* The transaction-level model lets a read whose AR handshake shares an edge with a write's B return
+  either order, and lets a burst whose address handshake shares an edge with the end of an extent,
+  owner or region-enable write take either value. Both are looser than Where requests meet, which
+  gives the write and the new value.
+* read_tracker_limit checks the AR rule with RREADY low only for shapes in which every choice of
+  the four beats in the R output queue frees the same number of entries, so the range that the
+  rotation leaves elsewhere is not checked.
 
 Scheduler order
 ~~~~~~~~~~~~~~~

@@ -773,6 +773,38 @@ struct Bench {
         top->sw_start = 1;
     }
 
+    // START CHECK EDGES
+    // The check ends at the 66th edge after the cycle of sw_start, where the result code changes and
+    // a refused start drops busy. MIG_STATUS[13:8] and MIG_PTR hold until then. After the step of
+    // offset k the outputs show cycle k + 1.
+    void step_through_check(bool refused, int code) {
+        const int code_before = int(top->mig_err_code);
+        const uint64_t bucket_before = top->mig_bucket;
+        const uint64_t ptr_before = top->mig_ptr;
+        for (int k = 0; k <= 66; k++) {
+            step();
+            const bool ended = (k == 66);
+            if (bool(top->mig_busy) == (ended && refused)) fail("busy at the wrong edge of the start check", uint64_t(k + 1));
+            if (int(top->mig_err_code) != (ended ? code : code_before)) {
+                fail("result code at the wrong edge of the start check", uint64_t(k + 1));
+            }
+            if (bool(top->evt_mig_refused) != (ended && refused)) fail("refusal at the wrong edge", uint64_t(k + 1));
+            if (top->mig_bucket != bucket_before) fail("MIG_STATUS bucket moved during the start check", uint64_t(k + 1));
+            const uint64_t ptr = (ended && !refused) ? 0 : ptr_before;
+            if (top->mig_ptr != ptr) fail(ended ? "MIG_PTR at the end of the start check" : "MIG_PTR moved during the start check", top->mig_ptr);
+        }
+    }
+
+    // A start that moves no bucket swaps two edges after the check and ends two edges later.
+    void step_to_empty_swap() {
+        for (int k = 67; k <= 70; k++) {
+            step();
+            if (bool(top->mig_swap) != (k == 67)) fail("swap of a migration that moves nothing at the wrong edge", uint64_t(k + 1));
+            if (bool(top->mig_busy) != (k < 70)) fail("busy of a migration that moves nothing ends at the wrong edge", uint64_t(k + 1));
+            if (bool(top->evt_mig_done) != (k == 70)) fail("done of a migration that moves nothing at the wrong edge", uint64_t(k + 1));
+        }
+    }
+
     // Runs until the engine reports done or refusal, or the cycle limit passes.
     bool run_to_end(uint64_t limit) {
         uint64_t until = cycle + limit;
@@ -830,6 +862,18 @@ struct Bench {
         if (top->mig_busy) fail("engine still busy after done");
         for (int i = 0; i < ENTRIES; i++) {
             if (cur[region][i] != stage[i]) fail("current table differs from staging after swap", i);
+        }
+
+        // the walk fields keep the last bucket and its line count
+        if (moving_mask != 0) {
+            int last = 0;
+            for (int b = 0; b < ENTRIES; b++) {
+                if ((moving_mask >> b) & 1) last = b;
+            }
+            if (int(top->mig_bucket) != last) fail("MIG_STATUS bucket after the migration", top->mig_bucket);
+            if (top->mig_ptr != (offsets() & ((uint64_t(1) << BOFF_W) - 1))) fail("MIG_PTR after the migration", top->mig_ptr);
+        } else if (top->mig_ptr != 0) {
+            fail("MIG_PTR after a migration that moved nothing", top->mig_ptr);
         }
     }
 };
@@ -925,9 +969,71 @@ static bool test_rate_bound(Bench& tb) {
     return tb.errors == 0;
 }
 
-static void expect_refusal(Bench& tb, int code) {
+// A lower burst clips the tokens held, so a start after it finds at most the new cap. The token
+// model flags a line started without a token.
+static bool test_burst_lowered(Bench& tb) {
+    tb.map_ready_pct = 100;
+    tb.adm_pct = 100;
+    tb.adm_delay_max = 1;
+    tb.ret_delay_max = 3;
+    setup(tb, 10, 200, 15);
+    tb.host_on = false;
+    tb.move_buckets(some_buckets(tb, 2));
+    tb.fill_memory();
+    for (int i = 0; i < 100; i++) tb.step();
+    tb.rate = 1;
+    tb.burst = 1;
+    tb.config_dirty = true;
+    for (int i = 0; i < 4; i++) tb.step();
     tb.start_migration();
+    const uint64_t begin = tb.cycle;
+    while (tb.cycle < begin + 400 && !tb.done_events) tb.step();
+    if (tb.starts > 2) tb.fail("more starts than a burst of 1 and a rate of 1/256 allow", tb.starts);
+    if (tb.starts == 0) tb.fail("no start with a token held");
+    tb.rate = 600;
+    tb.burst = 4;
+    tb.config_dirty = true;
+    tb.run_to_end(400000);
+    tb.check_migration_done();
+    tb.check_final_contents();
+    tb.host_on = true;
+    return tb.errors == 0;
+}
+
+// A rate of 0 lets the tokens held run out and then stops the copy with busy set.
+static bool test_rate_zero(Bench& tb) {
+    tb.map_ready_pct = 100;
+    tb.adm_pct = 100;
+    tb.adm_delay_max = 1;
+    tb.ret_delay_max = 3;
+    setup(tb, 10, 200, 3);
+    tb.host_on = false;
+    tb.move_buckets(some_buckets(tb, 2));
+    tb.fill_memory();
+    for (int i = 0; i < 100; i++) tb.step();
+    tb.rate = 0;
+    tb.config_dirty = true;
+    tb.start_migration();
+    const uint64_t begin = tb.cycle;
+    while (tb.cycle < begin + 3000) tb.step();
+    if (tb.starts != 3) tb.fail("starts with a rate of 0 and three tokens held", tb.starts);
+    if (!tb.top->mig_busy || tb.done_events) tb.fail("migration ended with a rate of 0");
+    tb.rate = 300;
+    tb.config_dirty = true;
+    tb.run_to_end(400000);
+    tb.check_migration_done();
+    tb.check_final_contents();
+    tb.host_on = true;
+    return tb.errors == 0;
+}
+
+static void expect_refusal(Bench& tb, int code) {
+    const uint64_t bucket = tb.top->mig_bucket;
+    const uint64_t ptr = tb.top->mig_ptr;
+    tb.start_migration();
+    tb.step_through_check(true, code);
     tb.run_to_end(2000);
+    if (tb.top->mig_bucket != bucket || tb.top->mig_ptr != ptr) tb.fail("refused start changed MIG_STATUS bucket or MIG_PTR");
     if (tb.refused_events != 1) tb.fail("start not refused");
     if (tb.last_err != code) tb.fail("wrong refusal code", uint64_t(tb.last_err));
     if (int(tb.top->mig_err_code) != code) tb.fail("error code not held", tb.top->mig_err_code);
@@ -1015,6 +1121,7 @@ static bool test_one_stack_refusals(Bench& tb) {
 
     tb.stage[8] = Entry{0, 91};
     tb.start_migration();
+    tb.step_through_check(false, 0);
     tb.run_to_end(400000);
     if (tb.refused_events) tb.fail("valid staging table refused", uint64_t(tb.last_err));
     tb.drain_host();
@@ -1027,6 +1134,8 @@ static bool test_nothing_moves(Bench& tb) {
     setup(tb, 10, 25, 4);
     tb.fill_memory();
     tb.start_migration();
+    tb.step_through_check(false, 0);
+    tb.step_to_empty_swap();
     tb.run_to_end(2000);
     tb.check_migration_done();
     return tb.errors == 0;
@@ -1039,6 +1148,8 @@ static bool test_region_disabled(Bench& tb) {
     tb.host_on = false;
     tb.fill_memory();
     tb.start_migration();
+    tb.step_through_check(false, 0);
+    tb.step_to_empty_swap();
     tb.run_to_end(2000);
     tb.check_migration_done();
     tb.host_on = true;
@@ -1114,7 +1225,16 @@ static bool test_back_to_back(Bench& tb) {
     tb.lines.clear();
     std::vector<int> again = some_buckets(tb, 4);
     for (int b : again) tb.stage[b] = Entry{tb.cur[tb.region][b].stack, tb.free_slot(tb.cur[tb.region][b].stack)};
+
+    // a refused start in between keeps the walk fields of the first migration
+    const Entry kept = tb.stage[again[1]];
+    tb.stage[again[1]] = tb.stage[again[0]];
+    tb.lines.clear();
+    expect_refusal(tb, 1);
+    tb.stage[again[1]] = kept;
+    tb.lines.clear();
     tb.start_migration();
+    tb.step_through_check(false, 0);
     tb.run_to_end(400000);
     tb.drain_host();
     tb.check_migration_done();
@@ -1136,6 +1256,8 @@ int main(int argc, char** argv) {
         {"fast_rate_reorder", test_fast_rate},
         {"slow_fences", test_slow_fences},
         {"rate_bound", test_rate_bound},
+        {"burst_lowered", test_burst_lowered},
+        {"rate_zero", test_rate_zero},
         {"burst_zero", test_burst_zero},
         {"refuse_shared_slot", test_refuse_shared_slot},
         {"refuse_target_in_use", test_refuse_target_in_use},

@@ -899,6 +899,150 @@ static void test_region_stacks() {
   }
 }
 
+// BITS OUTSIDE THE FIELDS
+// Writes ignore the bits outside a field and reads return 0 there, so an all-ones write reads back
+// as the field mask. The build-dependent fields keep the low bits of the write, so in the small
+// build an OWNER write naming port 2 or 3 stores port 0 or 1.
+static void test_field_bits() {
+  const unsigned r = 4, p = kPorts - 1, g = 17, d = kDevGranules - 3;
+  const uint32_t saved_base = read_ok(HBC_REGION_BASE(r));
+  const uint32_t saved_cfg = read_ok(HBC_REGION_CFG(r));
+  check((saved_cfg & 1) == 0, "region %u enabled before the test", r);
+  g_top->probe_region = r;
+
+  write_ok(HBC_REGION_BASE(r), 0xFFFFFFFFu);
+  check(read_ok(HBC_REGION_BASE(r)) == low_mask(kDevLineW), "REGION_BASE[%u] all ones reads 0x%x", r,
+        read_ok(HBC_REGION_BASE(r)));
+  g_top->eval();
+  check(g_top->probe_region_base == low_mask(kDevLineW), "cfg_region base after an all-ones write");
+  for (unsigned s = 0; s < kStacks; s++) {
+    const uint32_t saved = read_ok(HBC_REGION_STACK_BASE(r, s));
+    write_ok(HBC_REGION_STACK_BASE(r, s), 0xFFFFFFFFu);
+    check(read_ok(HBC_REGION_STACK_BASE(r, s)) == low_mask(kStackLineW), "REGION_STACK_BASE[%u][%u] all ones reads 0x%x",
+          r, s, read_ok(HBC_REGION_STACK_BASE(r, s)));
+    g_top->probe_stack = s;
+    g_top->eval();
+    check(g_top->probe_stack_base == low_mask(kStackLineW), "cfg_region_stack base after an all-ones write");
+    write_ok(HBC_REGION_STACK_BASE(r, s), saved);
+  }
+  write_ok(HBC_REGION_BASE(r), saved_base);
+
+  // a disabled region keeps any size, 0 and 31 included
+  write_ok(HBC_REGION_CFG(r), 0xFFFFFFFEu);
+  check(read_ok(HBC_REGION_CFG(r)) == 0x1F00u, "REGION_CFG[%u] after 0xFFFFFFFE reads 0x%x", r, read_ok(HBC_REGION_CFG(r)));
+  write_ok(HBC_REGION_CFG(r), 0xFFFF00FEu);
+  check(read_ok(HBC_REGION_CFG(r)) == 0u, "REGION_CFG[%u] size 0 reads 0x%x", r, read_ok(HBC_REGION_CFG(r)));
+  write_refused(HBC_REGION_CFG(r), 0xFFFFFFFFu, "enable with size 31");
+  write_ok(HBC_REGION_CFG(r), saved_cfg);
+
+  const uint32_t saved_extent = read_ok(HBC_EXTENT(p, g));
+  write_ok(HBC_EXTENT(p, g), 0xFFFFFFFFu);
+  check(read_ok(HBC_EXTENT(p, g)) == (0x80000000u | low_mask(kDevGranW)), "EXTENT[%u][%u] all ones reads 0x%x", p, g,
+        read_ok(HBC_EXTENT(p, g)));
+  write_ok(HBC_EXTENT(p, g), saved_extent);
+
+  const uint32_t saved_owner = read_ok(HBC_OWNER(d));
+  g_top->probe_granule = d;
+  for (uint32_t port = 0; port < 4; port++) {
+    write_ok(HBC_OWNER(d), 0x80000000u | 0x7FFFFFFCu | port);
+    const uint32_t kept = port & low_mask(kPortW);
+    check(read_ok(HBC_OWNER(d)) == (0x80000000u | kept), "OWNER[%u] naming port %u reads 0x%x", d, port,
+          read_ok(HBC_OWNER(d)));
+    g_top->eval();
+    check(g_top->probe_owner == (0x80000000u | kept), "cfg_owner[%u] naming port %u is 0x%x, expected 0x%x", d, port,
+          g_top->probe_owner, 0x80000000u | kept);
+  }
+  write_ok(HBC_OWNER(d), saved_owner);
+
+  // MIG_CTRL is refused in automatic mode whatever bit 0 holds
+  write_ok(HBC_CTRL, 0x3);
+  check(apb_write(HBC_MIG_CTRL, 0), "MIG_CTRL write of 0 not refused in automatic mode");
+  g_top->eval();
+  check(g_top->sw_mig_start == 0, "sw_mig_start after a MIG_CTRL write of 0");
+  write_ok(HBC_CTRL, 0x1);
+  write_ok(HBC_MIG_CTRL, 0xFFFFFFFEu);
+  g_top->eval();
+  check(g_top->sw_mig_start == 0, "sw_mig_start after a MIG_CTRL write with bit 0 clear");
+  g_top->probe_region = 0;
+  g_top->probe_stack = 0;
+  g_top->probe_granule = 0;
+}
+
+// BUDGET CHECKED AT THE WRITE ONLY
+// A STAGING or TABLE entry is checked against its region's budget only when it is written. A later
+// MIG_REGION write or a lower budget leaves it in place, and a MIG_CTRL start still goes out. A
+// migration of a disabled region leaves that region's bases and shares writable.
+static void test_budget_at_write() {
+  const unsigned wide = 6, narrow = 7, entry = 9;
+  const uint32_t saved_region = read_ok(HBC_MIG_REGION);
+  const uint32_t saved_staging = read_ok(HBC_STAGING(entry));
+  const uint32_t saved_table = read_ok(HBC_TABLE(narrow, entry));
+  std::vector<uint32_t> saved_share;
+  for (unsigned r : {wide, narrow})
+    for (unsigned s = 0; s < kStacks; s++) saved_share.push_back(read_ok(HBC_REGION_SHARE(r, s)));
+  check((read_ok(HBC_REGION_CFG(wide)) & 1) == 0 && (read_ok(HBC_REGION_CFG(narrow)) & 1) == 0,
+        "regions %u and %u enabled before the test", wide, narrow);
+
+  write_ok(HBC_REGION_SHARE(wide, 0), 128);
+  write_ok(HBC_REGION_SHARE(narrow, 0), 100);
+  write_ok(HBC_MIG_REGION, wide);
+  write_ok(HBC_STAGING(entry), 120);
+  write_ok(HBC_TABLE(narrow, entry), 90);
+  write_ok(HBC_MIG_REGION, narrow);
+  check(read_ok(HBC_STAGING(entry)) == 120, "STAGING[%u] changed by a MIG_REGION write", entry);
+  write_refused(HBC_STAGING(entry + 1), 120, "slot at or above the new MIG_REGION's budget");
+  write_ok(HBC_REGION_SHARE(narrow, 0), 64);
+  check(read_ok(HBC_STAGING(entry)) == 120, "STAGING[%u] changed by a lower budget", entry);
+  check(read_ok(HBC_TABLE(narrow, entry)) == 90, "TABLE[%u][%u] changed by a lower budget", narrow, entry);
+  g_top->probe_region = narrow;
+  g_top->probe_index = entry;
+  g_top->eval();
+  check(g_top->probe_stage_entry == 120, "cfg_stage_table[%u] is %u after MIG_REGION moved", entry,
+        unsigned(g_top->probe_stage_entry));
+  check(g_top->probe_cur_entry == 90, "cfg_cur_table[%u][%u] is %u after its budget fell", narrow, entry,
+        unsigned(g_top->probe_cur_entry));
+
+  write_ok(HBC_REGION_BASE(narrow), narrow << 10);
+  write_ok(HBC_REGION_CFG(narrow), 1 | (10 << 8));
+  check(read_ok(HBC_REGION_CFG(narrow)) == (1 | (10 << 8)), "region %u with an entry past its budget not enabled", narrow);
+  write_ok(HBC_MIG_CTRL, 1);
+  g_top->eval();
+  check(g_top->sw_mig_start == 1, "no sw_mig_start with a staging entry past the budget");
+  g_top->mig_busy = 1;
+  tick();
+  g_top->mig_busy = 0;
+  idle(2);
+  write_ok(HBC_REGION_CFG(narrow), 10 << 8);
+
+  // a migration of a disabled MIG_REGION leaves its geometry writable
+  const uint32_t saved_stack_base = read_ok(HBC_REGION_STACK_BASE(narrow, 0));
+  write_ok(HBC_MIG_REGION, narrow);
+  g_top->mig_busy = 1;
+  write_ok(HBC_REGION_BASE(narrow), narrow << 12);
+  write_ok(HBC_REGION_STACK_BASE(narrow, 0), 0x3000);
+  write_ok(HBC_REGION_SHARE(narrow, 0), 96);
+  write_refused(HBC_REGION_CFG(narrow), 1 | (12 << 8), "enable of MIG_REGION during its migration");
+  write_refused(HBC_TABLE(narrow, entry), 1, "TABLE of MIG_REGION during its migration");
+  g_top->mig_busy = 0;
+  idle(2);
+  write_ok(HBC_REGION_STACK_BASE(narrow, 0), saved_stack_base);
+
+  for (unsigned s = 0; s < kStacks; s++) {
+    write_ok(HBC_REGION_SHARE(narrow, s), 128);
+    write_ok(HBC_REGION_SHARE(wide, s), 128);
+  }
+  write_ok(HBC_TABLE(narrow, entry), saved_table);
+  write_ok(HBC_MIG_REGION, wide);
+  write_ok(HBC_STAGING(entry), saved_staging);
+  write_ok(HBC_MIG_REGION, saved_region);
+  size_t k = 0;
+  for (unsigned r : {wide, narrow})
+    for (unsigned s = 0; s < kStacks; s++) write_ok(HBC_REGION_SHARE(r, s), saved_share[k++]);
+  write_ok(HBC_REGION_BASE(narrow), 0);
+  g_top->probe_region = 0;
+  g_top->probe_index = 0;
+}
+
 // TABLE AND STAGING RULES
 static void test_table_rules() {
   const unsigned r = 2;
@@ -1687,7 +1831,9 @@ int main(int argc, char **argv) {
   run_test("region_fence", test_region_fence);
   run_test("regions", test_regions);
   run_test("region_stacks", test_region_stacks);
+  run_test("field_bits", test_field_bits);
   run_test("table_rules", test_table_rules);
+  run_test("budget_at_write", test_budget_at_write);
   run_test("mig_ctrl", test_mig_ctrl);
   run_test("sw_start_region", [] { test_start_region(false); });
   run_test("table_of_migrating_region", test_table_of_disabled_mig_region);

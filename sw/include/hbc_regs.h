@@ -289,7 +289,9 @@
  * An EXTENT or OWNER write completes only once every line that left a host
  * port's ingress before it has reached its PC queue, so PREADY can be low for
  * some cycles. Lines that leave later are checked against the new value and
- * are revoked with DECERR if their port no longer owns the granule. */
+ * are revoked with DECERR if their port no longer owns the granule. OWNER
+ * keeps only the low HBC_PORT_W bits of the port, so in the small build a
+ * write naming port 2 or 3 gives the granule to port 0 or 1. */
 #define HBC_EXTENT(p, g)            (0x2000u + 0x100u * (p) + 4u * (g))
 #define HBC_EXTENT_GRANULE_SHIFT    0u
 #define HBC_EXTENT_GRANULE_MASK     ((1u << HBC_DEV_GRAN_W) - 1u)
@@ -307,7 +309,9 @@
 /* INTERLEAVE TABLES
  * TABLE and STAGING entries share one layout. A TABLE write is refused while
  * its region is enabled. A STAGING write is refused while a migration runs or
- * in automatic mode, and checks the budget of the region in MIG_REGION. */
+ * in automatic mode, and checks the budget of the region in MIG_REGION. The
+ * budget is checked only by the entry's own write, never again at the start
+ * or the enable. */
 #define HBC_TABLE(r, i)             (0x4000u + 0x100u * (r) + 4u * (i))
 #define HBC_STAGING(i)              (0x4800u + 4u * (i))
 #define HBC_ENTRY_SLOT_SHIFT        0u

@@ -21,17 +21,21 @@ Expected values come from these models and the choice rule, never from the desig
 | fast_rate_reorder | 12 buckets, rate 1023, slow and reordered admissions |
 | slow_fences | heavy phantom traffic on every epoch source, 32 lines per bucket |
 | rate_bound | fast pipeline, rate 12 and burst 6, starts bounded by burst plus rate |
+| burst_lowered | a full count at burst 15, then burst 1 and rate 1 before the start: the count is clipped, so at most two starts in 400 cycles |
+| rate_zero | rate 0 with three lines of tokens held: exactly three starts, then busy with no more |
 | burst_zero | a burst of 0 acts as 1 |
 | refuse_shared_slot | two staging entries on one slot, code 1 |
 | refuse_target_in_use | a swap of two buckets, code 2 |
 | refuse_both | both faults, code 1 |
-| nothing_moves | staging equals current, swap with no copies |
-| region_disabled | disabled region, swap with no copies |
+| nothing_moves | staging equals current, swap with no copies two edges after the check and the end two edges later |
+| region_disabled | disabled region, swap with no copies at the same edges |
 | reset_mid_check | reset during the start check |
 | reset_mid_migration | reset after a random number of lines, then a full migration |
-| back_to_back | a second migration from the swapped table |
+| back_to_back | a refused start and then a second migration from the swapped table, with the walk fields of the first kept through both checks |
 | one_stack_high_slots | a region wholly on stack 0 with budget 128, ten buckets moving to free slots, most of them in 64..127, two of them equal to slots in use in their low six bits |
 | one_stack_refusals | the same tables, code 2 for a target of 127 in use, code 1 for two entries on slot 90, then an accepted start |
+
+The refusal tests, nothing_moves, region_disabled, back_to_back and one_stack_refusals step through the start check edge by edge. Busy, the result code and a refusal must change exactly at the 66th edge after the cycle of the start, and MIG_STATUS[13:8] and MIG_PTR must hold until then. After every migration the walk fields must show the last moving bucket and its line count.
 
 Every test runs in both builds. Staging targets are drawn at random from the slots below the budget that neither table uses, so in the small build, whose current table fills slots 0..63 of its only stack, every moving bucket lands in 64..127. The engine itself does not see the budget, which the register block enforces on TABLE and STAGING writes.
 
