@@ -83,8 +83,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - top_mig_small_rate_cap moves 4 buckets where the large build moves 6, because the spare entries of a one-stack table allow no more. Before the router window it lost W 0.090 beats per cycle against the 0.10 bound on its seed, and 0.002 to 0.074 on seeds 2 to 4 (not in the list). With the window it loses R 0.068 and W 0.052 on its seed.
    * - The PCs of a stack can issue their first REFpbs together after reset.
      - In the small build at seed 405, PCs 0 to 5 issued their first REFpb in one cycle, PCs 6 to 10 followed 16 cycles later and PCs 11 to 15 32 cycles later, despite the pace pulse of each PC being offset by three cycles. The specification allows it, but the stagger is weaker than the pulses suggest.
-   * - Some checks of the edge tests where requests meet rest on repeated runs.
-     - end_edges finds the swap edge from TABLE reads in runs that replay one stimulus, so the TABLE read edge is checked only against the busy clear and INT_STATUS. reset_apb_edges cannot tell a lost EXTENT write from a reset one, because both read 0, and locked_phy_edge does not check that a new TIM value is used from edge n + 2.
+   * - end_edges rests on repeated runs, and reset_apb_edges and locked_phy_edge check part of their rules only.
+     - end_edges finds the swap edge w from TABLE reads in runs that replay one stimulus, and checks the busy clear, INT_STATUS bit 1 and the refusals against it. The TABLE read edge cannot be checked on its own, because no port shows w. The interface specification ties w only to these register effects, so a design with all of them one edge late looks the same at the ports as one whose swap comes an edge later. reset_apb_edges also writes EXTENT with the setup phase ending from r - 2 to r + 3. No reset follows those writes, so a write wrongly taken at r + 1 or lost at r + 2 shows in the read-back and in whether host traffic through the entry passes. For the EXTENT write held while ``rst_n`` falls, the reset clears every register, so a write that was dropped and one that was taken and then cleared look the same at the ports. For that write the test checks only that it does not come back after the reset, by read-back and by traffic through its entry once its granule is owned and mapped. locked_phy_edge checks the edge n + 2 for tRCD, tRRD_S and tCCD_S, on the spacing that the first command after the PHYs return starts. In both builds the first ACT came at the first edge with the PHYs ready and already used the new value at n + 1, which the rule allows, so at n + 1 only the smaller of the two values is checked. The first RD came at n + 2 even with the PHYs back at n + 1, so no column-to-column spacing started at n + 1. The RD after an ACT and the second RD came one cycle after tRCD and tCCD_S allowed, so those two checks would also pass a value one cycle short, and only tRRD_S was met exactly. Spacings that started before the PHYs went down, and the other 14 registers, are checked at this edge only by the scheduler bench.
    * - With idle row close on, the top-level refresh pointer model cannot tell an idle PRE from the PRE that closes a bank for its REFpb.
      - The PRE is the same on the bus. idle_close_refresh_hot keeps both readings until the next REFpb, so while the bit is set it does not check that the REFpb after a refresh PRE goes to that bank. refresh_round_robin checks it exactly with the bit clear. The scheduler bench's row rules also treat every PRE that is not a refresh command as a queue PRE, which they allow since an idle PRE closes only a row no queued request targets.
    * - Some idle-close assertions restate the RTL or hold only indirectly.

@@ -383,9 +383,12 @@ written in each test from the rule of the interface specification.
        INT_STATUS bit 1 first reads set at w + 4
    * - APB access at a block reset (Register port)
      - reset_apb_edges (``dv/top``)
-     - an ID read and an INT_ENABLE write with the setup phase ending from r - 2 to r + 3, one of each
-       with ``rst_n`` falling in its access phase, and an EXTENT write held for 12 access cycles when
-       ``rst_n`` falls: PSLVERR and PRDATA 0 up to r + 1, and the register unchanged
+     - an ID read and INT_ENABLE and EXTENT writes with the setup phase ending from r - 2 to r + 3,
+       a read and a write with ``rst_n`` falling in the access phase, and an EXTENT write held for 12
+       access cycles when ``rst_n`` falls: PSLVERR and PRDATA 0 up to r + 1, and the register
+       unchanged. A host write and read through the EXTENT entry written at the release get DECERR
+       up to r + 1 and OKAY from r + 2. After the held write, 8 accesses through its entry get DECERR
+       while a valid entry to the same owned and mapped granule passes
    * - refresh counters at edge n + 3 (Register map)
      - counter_refresh_edge (``dv/top``)
      - CNT_REFPB read back to back for three ticks at REF_TREFI 400, every read against the REFpbs on
@@ -403,7 +406,11 @@ written in each test from the rule of the interface specification.
    * - locked writes against ``hbm_phy_ready`` (Refused writes)
      - locked_phy_edge (``dv/top``)
      - TIM_FAW, TIM_RTW and SCHED_CTRL with one stack's PHY rising at the access end (refused) or one
-       edge later (taken), PSLVERR and read-back
+       edge later (taken), PSLVERR and read-back. Then TIM_RCD, TIM_RRD_S and TIM_CCD_S raised and
+       lowered while requests wait in one PC, with every PHY back at n + 1 or n + 2. The spacing that
+       the first command after the return starts must last the new value from n + 2 and at least the
+       smaller value at n + 1, in the test and in the HBM model. Each register needs a raise whose
+       spacing started at n + 2 and was held by the new value, and some spacing must start at n + 1
 
 The swap edge w and the log edge of a line error are not seen at the ports, so end_edges and
 counter_error_edge run the same seed and stimulus several times in new benches and change only

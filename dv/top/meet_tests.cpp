@@ -256,12 +256,36 @@ ManualAccess finish_access(TopBench& tb, uint64_t limit, const std::function<voi
   return access;
 }
 
-void test_reset_apb_edges(TopBench& tb, std::vector<std::string>& notes) {
-  int checked = 0;
+void set_all_phy(TopBench& tb, bool ready) {
+  for (bool& r : tb.phy_ready) r = ready;
+  tb.tlm.regs.phy_ready_any = ready;
+}
 
-  // setup phase ending from edge r - 2 to r + 3, for a read of ID and a write of INT_ENABLE
+// A line written and read back through a host granule. Returns the DECERR responses of the two.
+uint64_t host_probe(TopBench& tb, int port, int host_granule, uint64_t line, uint32_t salt) {
+  AxiHostAgent& host = *tb.hosts[size_t(port)];
+  host.knobs = AxiKnobs();
+  const uint64_t before = host.resp_count[AXI_DECERR];
+  AxiBurst b = one_line(tb.host_addr(port, host_granule, line), salt % 4);
+  host.queue_write(b, full_beats(b, salt));
+  tb.drain();
+  host.queue_read(b);
+  tb.drain();
+  return host.resp_count[AXI_DECERR] - before;
+}
+
+void test_reset_apb_edges(TopBench& tb, std::vector<std::string>& notes) {
+  int checked = 0, probes = 0;
+
+  // setup phase ending from edge r - 2 to r + 3, for a read of ID and writes of INT_ENABLE and
+  // EXTENT[0][0], whose entry then decides whether host traffic through it passes
+  const char* const kinds[3] = {"ID read", "INT_ENABLE write", "EXTENT write"};
+  const uint32_t extent = extent_addr(0, 0), extent_value = 0x80000000u;
   for (int offset = -2; offset <= 3 && !tb.stalled; offset++) {
-    for (bool write : {false, true}) {
+    for (int kind = 0; kind < 3; kind++) {
+      const bool write = kind > 0;
+      const uint32_t addr = kind == 0 ? kRegId : kind == 1 ? kRegIntEnable : extent;
+      const uint32_t data = kind == 2 ? extent_value : 0xF;
       tb.assert_reset();
       tb.apb_manual = true;
       tb.run(8);
@@ -270,7 +294,7 @@ void test_reset_apb_edges(TopBench& tb, std::vector<std::string>& notes) {
       ManualAccess access;
       while (tb.cycle < r + 12) {
         if (tb.cycle == r) tb.release_reset();
-        if (tb.cycle == setup_end) drive_setup(tb, write, write ? kRegIntEnable : kRegId, 0xF);
+        if (tb.cycle == setup_end) drive_setup(tb, write, addr, data);
         if (tb.cycle == setup_end + 1) tb.apb_manual_pins.penable = true;
         tb.step();
         if (tb.cycle - 1 > setup_end && tb.apb_seen_ready) {
@@ -289,7 +313,7 @@ void test_reset_apb_edges(TopBench& tb, std::vector<std::string>& notes) {
       tb.apb_manual = false;
       tb.run(4);
       const bool served = offset >= 2;
-      const std::string where = std::string(write ? "INT_ENABLE write" : "ID read") + " with its setup phase ending at r " +
+      const std::string where = std::string(kinds[kind]) + " with its setup phase ending at r " +
                                 (offset < 0 ? "- " : "+ ") + text(uint64_t(std::abs(offset)));
       if (!access.ready || access.end != setup_end + 1) {
         tb.fail(where + ": the access did not end at the edge after its setup phase");
@@ -298,10 +322,31 @@ void test_reset_apb_edges(TopBench& tb, std::vector<std::string>& notes) {
       if (access.slverr == served) tb.fail(where + ": PSLVERR " + text(access.slverr) + ", expected " + text(!served));
       const uint32_t rdata = write ? 0 : (served ? kIdValue : 0);
       if (!write && access.rdata != rdata) tb.fail(where + ": PRDATA " + text(access.rdata) + ", expected " + text(rdata));
-      const uint32_t enable = raw_read(tb, kRegIntEnable);
-      const uint32_t expected = write && served ? 0xF : 0;
-      if (enable != expected) tb.fail(where + ": INT_ENABLE reads " + text(enable) + ", expected " + text(expected));
+      const uint32_t target = kind == 2 ? extent : kRegIntEnable;
+      const uint32_t now = raw_read(tb, target);
+      const uint32_t expected = write && served ? data : 0;
+      if (now != expected) {
+        tb.fail(where + ": " + (kind == 2 ? "EXTENT" : "INT_ENABLE") + " reads " + text(now) + ", expected " + text(expected));
+      }
       checked++;
+      if (kind != 2) continue;
+
+      // the rest of the layout, with the entry as the write left it
+      if (served) {
+        bool known = true;
+        tb.tlm.regs.write(extent, extent_value, known, access.end);
+      }
+      Layout layout = small_layout();
+      layout.extents.clear();
+      tb.program(layout);
+      set_all_phy(tb, true);
+      const uint64_t decerr = host_probe(tb, 0, 0, 0x40 + uint64_t(offset + 2), uint32_t(500 + offset));
+      const uint64_t expected_decerr = served ? 0 : 2;
+      if (decerr != expected_decerr) {
+        tb.fail(where + ": a write and a read through the entry got " + text(decerr) + " DECERR, expected " +
+                text(expected_decerr));
+      }
+      probes++;
     }
   }
 
@@ -372,11 +417,32 @@ void test_reset_apb_edges(TopBench& tb, std::vector<std::string>& notes) {
   tb.run(8);
   tb.release_reset();
   tb.run(6);
-  const uint32_t extent = raw_read(tb, target);
-  if (extent != 0) tb.fail(where + ": EXTENT reads " + text(extent) + " after the reset");
+  const uint32_t extent_after = raw_read(tb, target);
+  if (extent_after != 0) tb.fail(where + ": EXTENT reads " + text(extent_after) + " after the reset");
+
+  // The reset clears every register, so the entry reads 0 whether the write was dropped or taken
+  // and then cleared. Traffic through it after the reset, with the granule it named owned by its
+  // port and covered by a region, must still be refused, also once the fenced writes of the new
+  // layout have completed.
+  Layout after = small_layout();
+  after.extents = {{kNumPorts - 1, 6, 1, true}};
+  after.owners = {{1, kNumPorts - 1}};
+  after.regions[0].base = uint64_t(1) << kGranLineW;
+  tb.program(after);
+  set_all_phy(tb, true);
+  uint64_t refused = 0, passed = 0;
+  for (int i = 0; i < 4; i++) {
+    refused += host_probe(tb, kNumPorts - 1, 7, 0x100 + uint64_t(i), uint32_t(600 + i));
+    passed += host_probe(tb, kNumPorts - 1, 6, 0x100 + uint64_t(i), uint32_t(700 + i));
+  }
+  if (refused != 8) tb.fail(where + ": " + text(refused) + " of 8 accesses through the entry after the reset got DECERR");
+  if (passed != 0) tb.fail(where + ": " + text(passed) + " accesses through a valid entry to the same granule got DECERR");
+  const uint32_t extent_end = raw_read(tb, target);
+  if (extent_end != 0) tb.fail(where + ": EXTENT reads " + text(extent_end) + " after the traffic");
   checked++;
   tb.power_up();
-  notes.push_back(text(uint64_t(checked)) + " accesses around a reset, the EXTENT write held for " + text(low_cycles) +
+  notes.push_back(text(uint64_t(checked)) + " accesses around a reset, " + text(uint64_t(probes)) +
+                  " EXTENT writes at the release followed by host traffic, the EXTENT write held for " + text(low_cycles) +
                   " access cycles before rst_n fell");
 }
 
@@ -448,9 +514,223 @@ void test_alias_lines(TopBench& tb, std::vector<std::string>& notes) {
 }
 
 // LOCKED WRITES AGAINST HBM_PHY_READY
-// hbm_phy_ready rises either at the edge that ends the access phase of a locked write, which
-// refuses it, or one edge later, which lets it through.
+int HbmTiming::*const kTimingFields[17] = {&HbmTiming::rcd,   &HbmTiming::rp,    &HbmTiming::ras,   &HbmTiming::rc,
+                                           &HbmTiming::rrd_s, &HbmTiming::rrd_l, &HbmTiming::faw,   &HbmTiming::ccd_s,
+                                           &HbmTiming::ccd_l, &HbmTiming::wtr_s, &HbmTiming::wtr_l, &HbmTiming::rtw,
+                                           &HbmTiming::wr,    &HbmTiming::rtp,   &HbmTiming::rfcpb, &HbmTiming::rfcab,
+                                           &HbmTiming::rrefd};
+
+// Takes an accepted locked write that ended at edge end into the register model and, for a TIM
+// register, into the HBM models. Those count a command registered at edge e as seen at edge e + 1,
+// so a retime at end + 2 gives the new value to spacings that start from edge end + 2.
+void accept_locked(TopBench& tb, uint32_t addr, uint32_t value, uint64_t end) {
+  bool known = true;
+  tb.tlm.regs.phy_ready_any = false;
+  tb.tlm.regs.write(addr, value, known, end);
+  if (addr < kRegTiming || addr > kRegTiming + 4 * 16) return;
+  const HbmTiming before = tb.timing;
+  for (auto& pc : tb.pcs) pc->retime(end + 2, before);
+  tb.timing.*kTimingFields[(addr - kRegTiming) / 4] = int(tb.tlm.regs.timing[(addr - kRegTiming) / 4]);
+}
+
+// NEW TIM VALUES FROM EDGE N + 2
+// Requests wait in one PC's queue with every PHY down, a TIM write ends at edge n, and the PHYs
+// come back at edge n + 1 or n + 2. The first command then starts a spacing of the written
+// register, and the next one ends it. A spacing that starts from edge n + 2 must last the new
+// value, and one that starts at n + 1 at least the smaller of the two. Idle row close empties the
+// banks between trials, and refresh is off, so nothing else takes the buses.
+const int kEdgePc = 3;
+
+enum EdgeKind { EDGE_RCD, EDGE_RRD_S, EDGE_CCD_S };
+const int kEdgeRegister[3] = {0, 4, 7};  // TIM index of each kind
+const char* const kEdgeName[3] = {"tRCD", "tRRD_S", "tCCD_S"};
+
+struct EdgeCommand {
+  uint64_t edge;  // registered at
+  bool row;
+  int op;  // row op, or 1 for a WR
+  int bank;
+};
+
+struct EdgeTally {
+  int held_at_n2 = 0, started_at_n1 = 0, old_at_n1 = 0;
+  std::string trials;
+};
+
+std::vector<EdgeCommand> commands_after_step(TopBench& tb) {
+  std::vector<EdgeCommand> seen;
+  const Vhbc_top& top = *tb.dut;
+  const uint64_t edge = tb.cycle - 1;
+  if (get_bits(top.hbm_row_valid, kEdgePc, 1)) {
+    seen.push_back({edge, true, int(get_bits(top.hbm_row_cmd, kEdgePc * 3, 3)), int(get_bits(top.hbm_row_bank, kEdgePc * 4, 4))});
+  }
+  if (get_bits(top.hbm_col_valid, kEdgePc, 1)) {
+    seen.push_back({edge, false, int(get_bits(top.hbm_col_write, kEdgePc, 1)), int(get_bits(top.hbm_col_bank, kEdgePc * 4, 4))});
+  }
+  return seen;
+}
+
+// Host address of one line per row, for the first rows of each bank of the PC.
+std::vector<std::vector<uint64_t>> edge_rows(TopBench& tb) {
+  std::vector<std::vector<uint64_t>> rows(16);
+  std::vector<std::vector<int>> row_ids(16);
+  const TlmConfig& cfg = tb.tlm.regs.cfg;
+  for (uint64_t line = 0; line < (uint64_t(1) << 18); line++) {
+    const uint64_t addr = tb.host_addr(0, 0, line);
+    const SpecLocation loc = spec_locate(cfg, cfg.device_line(0, addr));
+    if (!loc.valid || loc.global_pc() != kEdgePc || rows[size_t(loc.bank)].size() >= 4) continue;
+    std::vector<int>& ids = row_ids[size_t(loc.bank)];
+    if (std::find(ids.begin(), ids.end(), loc.row) != ids.end()) continue;
+    ids.push_back(loc.row);
+    rows[size_t(loc.bank)].push_back(addr);
+  }
+  return rows;
+}
+
+void edge_trial(TopBench& tb, const std::vector<std::vector<uint64_t>>& rows, EdgeKind kind, uint32_t value,
+                int phy_edge, int round, EdgeTally& tally) {
+  const uint32_t addr = kRegTiming + 4 * uint32_t(kEdgeRegister[kind]);
+  int HbmTiming::*const field = kTimingFields[kEdgeRegister[kind]];
+  const int old_value = tb.timing.*field, new_value = int(value);
+  const std::string where = std::string(kEdgeName[kind]) + " " + text(uint64_t(old_value)) + " to " + text(value) +
+                            " with the PHYs back at n + " + text(uint64_t(phy_edge));
+  HbmPcModel& model = *tb.pcs[size_t(kEdgePc)];
+  AxiHostAgent& host = *tb.hosts[0];
+
+  // bank 0 of group 0 and bank 4 of group 1, on rows that change every round
+  const int banks[2] = {0, 4};
+  uint64_t lines[2];
+  for (int i = 0; i < 2; i++) {
+    const std::vector<uint64_t>& list = rows[size_t(banks[i])];
+    if (list.empty()) {
+      tb.fail(where + ": no line of the host granule maps to bank " + text(uint64_t(banks[i])));
+      return;
+    }
+    lines[i] = list[size_t(round) % list.size()];
+  }
+  const int requests = kind == EDGE_RCD ? 1 : 2;
+
+  set_all_phy(tb, true);
+  if (!tb.run_until(
+          [&model] {
+            for (int b = 0; b < 16; b++) {
+              if (model.bank_open(b)) return false;
+            }
+            return true;
+          },
+          2000, "idle row close of every bank of the PC")) {
+    return;
+  }
+
+  // requests queued with every PHY down, the row hits with their rows opened first
+  std::vector<EdgeCommand> seen;
+  uint64_t drop = 0;
+  if (kind == EDGE_CCD_S) {
+    for (int i = 0; i < 2; i++) host.queue_read(one_line(lines[i], uint32_t(i)));
+    while (!tb.stalled && tb.cycle < 100000 && !(model.bank_open(banks[0]) && model.bank_open(banks[1]))) {
+      tb.step();
+      for (const EdgeCommand& c : commands_after_step(tb)) {
+        if (!c.row) tb.fail(where + ": a read issued its RD before the PHYs went down");
+      }
+    }
+    set_all_phy(tb, false);
+    drop = tb.cycle;
+  } else {
+    set_all_phy(tb, false);
+    drop = tb.cycle;
+    for (int i = 0; i < requests; i++) host.queue_read(one_line(lines[i], uint32_t(i)));
+  }
+  for (int i = 0; i < 100 && !tb.stalled; i++) {
+    tb.step();
+    for (const EdgeCommand& c : commands_after_step(tb)) seen.push_back(c);
+  }
+
+  // the write, ending at edge n, and the PHYs back at n + 1 or n + 2
+  tb.apb_sync();
+  bool slverr = true;
+  uint64_t end = 0;
+  ApbOp op;
+  op.write = true;
+  op.addr = addr;
+  op.data = value;
+  op.done = [&slverr, &end](uint32_t, bool error, uint64_t at) {
+    slverr = error;
+    end = at;
+  };
+  tb.apb.queue(op);
+  const uint64_t n = tb.cycle + 1;
+  for (int k = 0; k < 2; k++) {
+    tb.step();
+    for (const EdgeCommand& c : commands_after_step(tb)) seen.push_back(c);
+  }
+  if (end != n || slverr) {
+    tb.fail(where + ": the write ended at edge " + text(end) + " with PSLVERR " + text(slverr) + ", expected edge " +
+            text(n) + " with none");
+    set_all_phy(tb, true);
+    tb.drain();
+    return;
+  }
+  accept_locked(tb, addr, value, end);
+  const uint64_t violations = model.violations();
+  const uint64_t ready_from = n + uint64_t(phy_edge);
+  for (uint64_t edge = n + 1; !tb.stalled && edge < n + 400; edge++) {
+    if (edge == ready_from) set_all_phy(tb, true);
+    tb.step();
+    for (const EdgeCommand& c : commands_after_step(tb)) seen.push_back(c);
+  }
+  tb.drain();
+
+  // nothing while the PHYs were down, then the pair that starts and ends the spacing
+  for (const EdgeCommand& c : seen) {
+    if (c.edge >= drop && c.edge < ready_from) {
+      tb.fail(where + ": a command registered at edge " + text(c.edge) + " with every PHY down");
+      return;
+    }
+  }
+  const EdgeCommand* first = nullptr;
+  const EdgeCommand* next = nullptr;
+  for (const EdgeCommand& c : seen) {
+    const bool act = c.row && c.op == HBM_ROW_ACT;
+    if (!first) {
+      if ((kind == EDGE_CCD_S) ? !c.row : act) first = &c;
+      continue;
+    }
+    const bool match = kind == EDGE_RCD ? (!c.row && c.bank == first->bank)
+                       : kind == EDGE_RRD_S ? (act && c.bank != first->bank)
+                                            : (!c.row && c.bank != first->bank);
+    if (match) {
+      next = &c;
+      break;
+    }
+  }
+  if (!first || !next) {
+    tb.fail(where + ": the commands that start and end the spacing were not seen");
+    return;
+  }
+  const uint64_t start = first->edge - n, gap = next->edge - first->edge;
+  const int bound = start >= 2 ? new_value : std::min(old_value, new_value);
+  if (gap < uint64_t(bound)) {
+    tb.fail(where + ": a spacing that started at edge n + " + text(start) + " lasted " + text(gap) +
+            " cycles, expected at least " + text(uint64_t(bound)));
+  }
+  if (model.violations() != violations) {
+    tb.fail(where + ": the HBM model reports " + text(model.violations() - violations) + " violations");
+  }
+
+  // A raise whose spacing started at n + 2 shows the edge only if the new value held the command
+  // back, so that the old value would have let it through.
+  if (start == 2 && new_value > old_value && int(gap) - new_value < new_value - old_value) tally.held_at_n2++;
+  if (start == 1) {
+    tally.started_at_n1++;
+    if (new_value > old_value && int(gap) < new_value) tally.old_at_n1++;
+  }
+  tally.trials += (tally.trials.empty() ? "" : ", ") + text(uint64_t(old_value)) + ">" + text(value) + " n+" +
+                  text(start) + " +" + text(gap);
+}
+
 void test_locked_phy_edge(TopBench& tb, std::vector<std::string>& notes) {
+  // hbm_phy_ready rising at the access end of a locked write, which refuses it, or one edge later,
+  // which lets it through
   tb.assert_reset();
   tb.run(8);
   tb.release_reset();
@@ -461,8 +741,7 @@ void test_locked_phy_edge(TopBench& tb, std::vector<std::string>& notes) {
   for (int s = 0; s < kNumStacks && !tb.stalled; s++) {
     for (uint32_t addr : regs) {
       for (int late = 0; late < 2; late++) {
-        for (bool& ready : tb.phy_ready) ready = false;
-        tb.tlm.regs.phy_ready_any = false;
+        set_all_phy(tb, false);
         tb.run(4);
         const uint32_t old_value = raw_read(tb, addr);
         const uint32_t value = addr == kRegSchedCtrl ? (old_value & ~0x1Fu) | ((old_value + bump) & 0x1F)
@@ -496,10 +775,7 @@ void test_locked_phy_edge(TopBench& tb, std::vector<std::string>& notes) {
         const uint32_t expected = late ? value : old_value;
         if (now != expected) tb.fail(where + ": reads " + text(now) + ", expected " + text(expected));
         if (late) {
-          // keeps the register model in step with the accepted write
-          bool known = true;
-          tb.tlm.regs.phy_ready_any = false;
-          tb.tlm.regs.write(addr, value, known, end);
+          accept_locked(tb, addr, value, end);
           taken++;
         } else {
           refused++;
@@ -508,17 +784,47 @@ void test_locked_phy_edge(TopBench& tb, std::vector<std::string>& notes) {
       }
     }
   }
-  for (bool& ready : tb.phy_ready) ready = false;
-  tb.tlm.regs.phy_ready_any = false;
+  set_all_phy(tb, false);
   tb.run(4);
   notes.push_back(text(uint64_t(refused)) + " writes refused with the PHY ready at their access end, " +
                   text(uint64_t(taken)) + " taken with it ready one edge later");
+
+  // spacings of new TIM values
+  tb.power_up([&tb] {
+    tb.tlm.regs.phy_ready_any = false;
+    tb.apb_write(kRegSchedCtrl, tb.tlm.regs.sched_ctrl | 0x80000000u);
+    tb.apb_write(0x010, 0);
+  });
+  tb.program(small_layout());
+  for (int s = 0; s < kNumStacks; s++) {
+    if (!tb.run_until([&tb, s] { return tb.recovery_edge(s) >= 0; }, 4000, "the reset recovery")) return;
+  }
+  tb.run(64);
+  const std::vector<std::vector<uint64_t>> rows = edge_rows(tb);
+  const EdgeKind kinds[3] = {EDGE_RCD, EDGE_RRD_S, EDGE_CCD_S};
+  const uint32_t raised[3] = {14, 10, 10};
+  int started_at_n1 = 0;
+  for (int k = 0; k < 3 && !tb.stalled; k++) {
+    EdgeTally tally;
+    const std::string name = kEdgeName[kinds[k]];
+    const uint32_t reset_value = uint32_t(tb.timing.*kTimingFields[kEdgeRegister[kinds[k]]]);
+    int round = 0;
+    for (int phy_edge = 1; phy_edge <= 2; phy_edge++) {
+      edge_trial(tb, rows, kinds[k], raised[k], phy_edge, round++, tally);
+      edge_trial(tb, rows, kinds[k], reset_value, phy_edge, round++, tally);
+    }
+    if (!tally.held_at_n2) tb.fail(name + ": no raise started a spacing at edge n + 2 that the new value held");
+    started_at_n1 += tally.started_at_n1;
+    notes.push_back(name + " (old>new, start, gap): " + tally.trials + "; " + text(uint64_t(tally.old_at_n1)) +
+                    " raises at n + 1 kept the old value");
+  }
+  if (!started_at_n1) tb.fail("no spacing started at edge n + 1");
 }
 
 const ExtraTestRegistration registrations[] = {
     ExtraTest{"counter_refresh_edge", test_counter_refresh_edge, 3, false, 0},
     ExtraTest{"counter_error_edge", test_counter_error_edge, 3, true, 0},
-    ExtraTest{"reset_apb_edges", test_reset_apb_edges, 3, false, 0},
+    ExtraTest{"reset_apb_edges", test_reset_apb_edges, 3, false, 6},
     ExtraTest{"alias_lines", test_alias_lines, 3, false},
     ExtraTest{"locked_phy_edge", test_locked_phy_edge, 3, false, 0},
 };

@@ -87,12 +87,12 @@ never written, left unchecked (written, but with every byte open) and with an er
 test has a minimum of compared beats, and the runner fails a test that compares fewer. The
 minimum is 1 unless the registration gives another. It is 0 where no read meets written data:
 
-- `registers`, `counter_refresh_edge`, `reset_apb_edges`, `locked_phy_edge`, `temperature_split` and
-  `end_edges` of `dv/top_mig` make no host read,
+- `registers`, `counter_refresh_edge`, `temperature_split` and `end_edges` of `dv/top_mig` make no
+  host read,
 - `errors_irq`, `counter_error_edge`, `error_first_port` and `error_turns` read only through error
   responses, whose zero data is checked,
-- `counters`, `idle_close_refresh_off`, `refresh_round_robin` and the `sched_*` tests read only
-  lines that they never wrote.
+- `counters`, `idle_close_refresh_off`, `refresh_round_robin`, `locked_phy_edge` and the `sched_*`
+  tests read only lines that they never wrote.
 
 Tests with random traffic also set their own minimum of compared beats in their code (for example
 200 in `random_traffic` and 1,000 in `bursts_directed`). `router_hot_fence` and `router_hot_reset`
