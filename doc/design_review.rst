@@ -243,7 +243,7 @@ against the RTL of that time. The last column names what covers it now.
      - Large build, PHY low or bring-up. Port 2's 16 writes to PC 8 take every pool line of lane 0. A write head of port 0 to PC 0, whose queue has room, has a credit in every cycle but no pool offer, so it counts 32 misses and turns urgent, against the plan's sentence that a PHY stall makes no head urgent. Reads then fill PC 0, and once the PHY is back a write to the empty PC 16 of the same lane waits until PC 0 frees an entry.
      - low
      - No RTL change. Counting only cycles with a pool offer as well would let a head lose every chance unseen in a lane whose pool refills as fast as it drains, which is the wait the rule removes. The wait is bounded by PC 0's column commands once the PHY is back. The plan, the RTL comment and the known issues now say so, and the small build cannot reach it.
-     - None. Listed in the known issues
+     - router_large_urgent_full_pool (the router testbench only). Listed in the known issues
    * - 41
      - The plan said the granted urgent head keeps the lane until it is admitted, while its bound let each other writer take the lane from the holder once. With the first reading applied to the RTL a newly urgent head could take the grant whenever it came up.
      - low

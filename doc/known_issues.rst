@@ -92,7 +92,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - The router's write wait bound holds only while the PC credits and pool offers of the lane come back within 64 cycles.
      - ``a_write_wait`` checks a write head against the bound of the architecture (3,700 cycles in the small build, 6,166 in the large) only if no PC of its lane kept a zero credit count and its lane's pool offer was not down for more than 64 cycles while it waited. A head that waits through a longer gap, such as the bring-up after reset or a PHY drop, is not checked. The checker prints the count of such heads per write channel. In the small build's router tests of ``dv/top`` and ``dv/top_mig`` and its perf_full it left 1 to 9 write heads per test unchecked, and it counted no urgent head, so the urgent rule runs only in the router testbench. The conditions that the second entry target another PC and, for a write, another lane cannot change the choice, because such an entry could not request anyway, so a fault that drops them is not caught.
    * - In the large build a write head can become urgent while its lane's pool is full, such as during a PHY stall.
-     - The head counts the cycles in which its PC has a credit, and a PC with room in its queue keeps its credits while the 16 pool lines of its lane are taken by writes to the lane's other PCs. The urgent head then holds the lane. If reads fill its own PC meanwhile, a write to an empty PC of the same lane waits until that PC frees an entry, which its column commands bound once the PHY is back. Counting only cycles with a pool offer as well would avoid it, but in a lane whose pool is refilled as fast as it drains a head could then lose every chance without counting, which is the wait the rule removes, so the count is kept as it is. The small build cannot reach the case, because its 16 pool lines equal the two 8-entry queues of a lane. No test runs it.
+     - The head counts the cycles in which its PC has a credit, and a PC with room in its queue keeps its credits while the 16 pool lines of its lane are taken by writes to the lane's other PCs. The urgent head then holds the lane. If reads fill its own PC meanwhile, a write to an empty PC of the same lane waits until that PC frees an entry, which its column commands bound once the PHY is back. Counting only cycles with a pool offer as well would avoid it, but in a lane whose pool is refilled as fast as it drains a head could then lose every chance without counting, which is the wait the rule removes, so the count is kept as it is. The small build cannot reach the case, because its 16 pool lines equal the two 8-entry queues of a lane. router_large_urgent_full_pool runs it in the router testbench, with PC 0's first free entry 12 and 300 cycles after the stall. In both runs the urgent write was admitted one cycle after PC 0 freed that entry, and the write to the empty PC 16 one cycle after it, although it had had a pool line and a credit at its PC for 11 and 299 cycles. In the 300-cycle run the writes to the lane's other PCs turned urgent and each took the lane from the holder once, which the rule allows. The order in which the lane arbiter ranks the write channels is not given, so whether a write that turns urgent behind the holder takes the lane from it is not fixed by the documents, and the test accepts either. The whole block does not run the case.
    * - No test sends a FIXED read longer than 16 beats.
      - AXI4 limits FIXED bursts to 16 beats, and the block takes longer ones as one segment of up to 256 beats in one line, which the read tracker's wait bound counts. The benches draw FIXED lengths of 1 to 16 only, so the 256-beat segment and the bound it sets are not run.
    * - The router window tests separate the window from in-order service by a few percent.

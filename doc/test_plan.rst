@@ -761,6 +761,10 @@ ahead of an older one of its channel to the same PC.
    * - random_bound
      - large, small
      - the traffic of write_starve with noise and slipping drains, at least one urgent head
+   * - urgent_full_pool
+     - large
+     - a write head that turns urgent while its lane's pool is full, with its PC filled by reads and
+       a write to an empty PC of the same lane waiting behind it (known issues)
 
 On the RTL before the urgent rule, write_starve failed at phase 0 in both builds, and random_bound
 failed in the large build with a write head that waited 4,175 cycles against a bound of 1,525. A
@@ -768,6 +772,40 @@ mutant that keeps the urgent count but feeds the lane arbiter its plain requests
 at phase 0 in both builds, on the bench's own check and on ``a_urgent_reserve``. With the test's
 wait limit raised to 5,000 cycles, the small build also fails ``a_write_wait``, whose bound is 3,700
 cycles there. Each of these runs was made on a copy outside the repository.
+
+The router takes its reset through the reset synchronizer, as in the top level, and the bench holds
+rst_n low for two cycles so that the router leaves reset on the same cycle as with a direct reset.
+write_starve's worst phase depends on that cycle, because its phases move PC 0's drain against PC
+8's but not against the lane arbiter's alternation. With the router released two cycles later, the
+small build's longest wait fell from 264 to 5 cycles.
+
+urgent_full_pool runs only in the large build, because a small-build lane cannot have its pool
+taken while one of its PCs has room. While no PC drains, port 1 takes lane 0's 16 pool lines with
+writes to PCs 8 and 24, port 0's write to PC 0 counts PC 0's credits for 64 cycles, and port 0's
+reads fill PC 0. When the PCs drain again, port 1 writes to the empty PC 16 and ports 2 and 3 to PCs
+8 and 24, and PC 0 frees its first entry 12 cycles later in one run and 300 in the other. The test
+checks the following.
+
+* No write of lane 0 is admitted ahead of the urgent one unless it is urgent itself, and no channel
+  takes the lane from it twice.
+* The urgent write is admitted by PC 0's second free entry after the stall, because one read
+  channel can go first, and one entry later for each lane take after PC 0's first free entry.
+* After the urgent write, no channel is admitted twice on lane 0 ahead of the write to PC 16.
+* The urgent write is admitted within (2 N_W - 1) (P + (N_C / 2 + 1) (G + 1)) cycles of the end of
+  the stall, and every later head of lane 0 within W, for lane 0's gaps G and P after the stall.
+* A migration write to PC 1 on lane 1 is admitted within W while lane 0 has the urgent head.
+* The pool lines are all taken, the write to PC 0 has counted to urgent and the reads fill PC 0
+  before the stall ends, and every request drains afterwards, admitted once and in order per
+  channel and PC as in every test of the bench.
+
+The bench counts credit cycles on its own credit mirror, so it takes a head as urgent from 36 credit
+cycles on and as not urgent at 28 or fewer. The specification and the architecture do not give the
+order in which the lane arbiter ranks the write channels, so no check depends on which urgent head
+may take the lane from the holder. In the 300-cycle run ports 2 and 3 took it once each, and port 1's
+write to PC 16, whose channel took the last pool line, waited for the holder. The write to PC 16
+waited 11 and 299 cycles with a pool line and a credit at its PC and was admitted one cycle after the
+urgent write, which was admitted one cycle after PC 0 freed its first entry. With the expectation of
+each check broken in a copy of the bench, the test failed on that check.
 
 Primitive checkers
 ------------------

@@ -7,8 +7,9 @@ CCACHE    ?= $(shell command -v ccache)
 SEED      ?= 1
 
 WAIVERS := $(wildcard $(ROOT)/rtl/hbc_lint.vlt)
-RTL     := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/prim/hbc_rr_arb.sv $(ROOT)/rtl/hbc_stack_router.sv \
-           $(ROOT)/rtl/chk/hbc_rr_arb_chk.sv $(ROOT)/rtl/chk/hbc_stack_router_chk.sv \
+RTL     := $(ROOT)/rtl/hbc_pkg.sv $(ROOT)/rtl/prim/hbc_rr_arb.sv $(ROOT)/rtl/prim/hbc_rst_sync.sv \
+           $(ROOT)/rtl/hbc_stack_router.sv $(ROOT)/rtl/chk/hbc_rr_arb_chk.sv $(ROOT)/rtl/chk/hbc_rst_sync_chk.sv \
+           $(ROOT)/rtl/chk/hbc_stack_router_chk.sv \
            $(ROOT)/dv/common/hbc_cov_dump.sv $(ROOT)/dv/router/hbc_router_tb.sv
 TB_CPP  := $(ROOT)/dv/router/router_tb.cpp $(ROOT)/dv/common/coverage_dump.cpp
 HEADERS := $(ROOT)/dv/common/dv_rand.h

@@ -31,6 +31,16 @@ module hbc_router_tb
   logic         [    NUM_LANES-1:0][POOL_IDX_W-1:0] pool_wr_idx;
   hbc_wline_t   [    NUM_LANES-1:0]                 pool_wr_line;
   logic         [              1:0]                 epoch_busy;
+  logic                                             rst_core_n;
+
+  // RESET
+  // The router takes its reset from the synchronizer, as in the top level, so the lint waiver of
+  // the synchronizer covers the net that its flops and the checkers' disable terms both read.
+  hbc_rst_sync u_rst_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync (rst_core_n)
+  );
 
   assign build_num_ports     = 4'(NUM_PORTS);
   assign build_pcs_per_stack = 6'(PCS_PER_STACK);
@@ -58,7 +68,7 @@ module hbc_router_tb
 
   hbc_stack_router u_router (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (rst_core_n),
       .in_valid       (in_valid),
       .in_ready       (in_ready),
       .in_req         (req),

@@ -115,6 +115,7 @@ class Bench {
   int64_t write_wait_max = 0;
   int write_wait_channel = -1;
   int64_t urgent_writes = 0;  // write heads that let kUrgentMisses credits go
+  std::function<void(int channel, const Request& request, bool was_head)> on_admit;
   bool trace = std::getenv("ROUTER_TRACE") != nullptr;
 
   Bench(const std::string& test_name, uint64_t seed) : name(test_name), rng(dv_seed(test_name, seed)) {
@@ -173,13 +174,17 @@ class Bench {
     write_wait_max = 0;
     write_wait_channel = -1;
     urgent_writes = 0;
+    on_admit = nullptr;
     dut_->rst_n = 0;
     dut_->in_valid = 0;
     dut_->pc_credit = 0;
     dut_->pool_free_valid = 0;
-    for (int i = 0; i < 4; i++) tick();
+    // The wrapper's synchronizer keeps the router in reset for two edges after rst_n rises, so rst_n
+    // is low for two edges only. The router then leaves reset on the same cycle as the tests'
+    // drain phases were written for.
+    for (int i = 0; i < 2; i++) tick();
     dut_->rst_n = 1;
-    tick();
+    for (int i = 0; i < 3; i++) tick();
   }
 
   // A head can be passed more than 128 times, so a tag that is still outstanding is skipped.
@@ -291,6 +296,7 @@ class Bench {
         }
       }
       it->admitted = cycle - 1;
+      if (on_admit) on_admit(c, *it, was_head);
       w.erase(it);
       if (was_head && !w.empty()) w.front().head_from = cycle;
       admitted_count[size_t(c)]++;
@@ -541,6 +547,263 @@ void test_random_bound(Bench& tb) {
   tb.drain_all(20000);
 }
 
+// LANE GAPS
+// The longest runs since start() of a PC of one lane at a zero credit count and of the lane's pool
+// offer down, the gaps of the write wait bound for the heads of that lane.
+struct LaneGaps {
+  int lane = 0;
+  std::vector<int> zero_run;
+  int down_run = 0;
+  int credit_gap = 0;
+  int pool_gap = 0;
+
+  void start(const Bench& tb, int watched) {
+    lane = watched;
+    zero_run.assign(size_t(tb.pcs / kLanes), 0);
+    down_run = credit_gap = pool_gap = 0;
+  }
+
+  void update(const Bench& tb) {
+    for (int k = 0; k < tb.pcs / kLanes; k++) {
+      int& run = zero_run[size_t(k)];
+      run = tb.credit_mirror[size_t(k * kLanes + lane)] == 0 ? run + 1 : 0;
+      credit_gap = std::max(credit_gap, run);
+    }
+    down_run = tb.offer_valid[size_t(lane)] ? 0 : down_run + 1;
+    pool_gap = std::max(pool_gap, down_run);
+  }
+};
+
+// URGENT HEAD WITH ITS LANE'S POOL FULL
+// A lane of the large build has four PCs of 16 entries and 16 pool lines. While no PC drains, port
+// 1 takes lane 0's pool with 8 writes each to PCs 8 and 24, port 0's write to PC 0 counts the
+// credits of PC 0 until it is urgent, and port 0's reads then fill PC 0 while a migration write to
+// PC 1 must pass on lane 1. When the PCs drain again, port 1 writes to the empty PC 16, ports 2 and
+// 3 write to PCs 8 and 24, and PC 0 frees its first entry 12 cycles later in one run and 300 in the
+// other. In the first run no other head can count to urgent before PC 0 frees an entry. In the
+// second every one of them does, and each may take the lane from the holder once. Port 1 took the
+// last pool line, so it ranks last in the lane's round robin and ports 2 and 3 may rank above the
+// holder, but no check depends on that order.
+void test_urgent_full_pool(Bench& tb) {
+  const int own = 0, fill_a = kLanes, empty = 2 * kLanes, fill_b = 3 * kLanes, lane_one_pc = 1;
+  const int reader = 0, holder = 1, filler = 3, empty_writer = 3, lane_one_writer = tb.channels - 1;
+  const std::vector<std::pair<int, int>> late_writes = {{empty_writer, empty}, {5, fill_a}, {7, fill_b}};
+  const int late_count = 4;
+  const int read_channels = 1;  // read channels with requests to PC 0
+  const int64_t bracket_factor = 2 * tb.writers - 1;
+
+  // The bench counts credit cycles on its own credit mirror, which can differ from the router's
+  // count by a cycle or two, so a head counts as urgent or not only this far from the limit.
+  const int margin = 4;
+  const int sure_urgent = kUrgentMisses + margin, sure_plain = kUrgentMisses - margin;
+
+  struct Admission {
+    int channel;
+    Request request;
+    bool was_head;
+  };
+
+  for (const int first_free : {12, 300}) {
+    const std::string run = "PC 0 free at +" + std::to_string(first_free) + ": ";
+    tb.reset();
+
+    bool stalled = true;
+    bool reading = false;
+    int64_t back = -1;
+    int own_frees = 0;
+    tb.drain = [&](int pc) {
+      if (stalled) return false;
+      const int64_t since = tb.cycle - back;
+      bool go = true;
+      if (pc == own) {
+        go = since >= first_free && (since - first_free) % 4 == 0;
+        if (go) own_frees++;
+      } else if (pc == fill_a) {
+        go = since % 4 == 0;
+      } else if (pc == fill_b) {
+        go = since % 4 == 2;
+      } else if (pc == empty) {
+        go = since % 4 == 1;
+      }
+      return go;
+    };
+
+    std::vector<Admission> admissions;
+    tb.on_admit = [&admissions](int channel, const Request& request, bool was_head) {
+      admissions.push_back({channel, request, was_head});
+    };
+
+    LaneGaps lane_zero, lane_one;
+    lane_zero.start(tb, 0);
+    lane_one.start(tb, 1);
+    int64_t holder_admitted = -1, empty_admitted = -1, lane_one_admitted = -1;
+    int takes_after_free = 0;
+    int empty_ready_cycles = 0;
+    bool late_holder_reported = false;
+    std::vector<int> taken(size_t(tb.channels), 0), ahead(size_t(tb.channels), 0);
+    std::string takers;
+
+    // Every admission is judged after the gaps of its cycle are counted.
+    auto judge = [&](const Admission& a) {
+      const Request& r = a.request;
+      if (a.channel == lane_one_writer && r.pc == lane_one_pc) {
+        lane_one_admitted = r.admitted;
+        const int64_t bound = tb.write_bound(lane_one.credit_gap, lane_one.pool_gap);
+        if (r.admitted - r.head_from > bound) {
+          tb.fail(run + "the write to PC 1 waited " + std::to_string(r.admitted - r.head_from) +
+                  " cycles while lane 0 had an urgent head, over the bound of " + std::to_string(bound) + " for lane 1");
+        }
+        return;
+      }
+      if (back < 0 || a.channel % 2 == 0 || tb.lane_of(r.pc) != 0) return;
+
+      if (a.channel == holder) {
+        holder_admitted = r.admitted;
+        const int64_t bracket = lane_zero.pool_gap + int64_t(tb.channels / 2 + 1) * (lane_zero.credit_gap + 1);
+        if (r.admitted - back > bracket_factor * bracket) {
+          tb.fail(run + "the urgent write to PC 0 was admitted " + std::to_string(r.admitted - back) +
+                  " cycles after the return, over the bound of " + std::to_string(bracket_factor * bracket) +
+                  " for lane 0's credit gap " + std::to_string(lane_zero.credit_gap) + " and pool gap " +
+                  std::to_string(lane_zero.pool_gap));
+        }
+        return;
+      }
+
+      if (a.was_head && r.head_from >= back) {
+        const int64_t bound = tb.write_bound(lane_zero.credit_gap, lane_zero.pool_gap);
+        if (r.admitted - r.head_from > bound) {
+          tb.fail(run + "channel " + std::to_string(a.channel) + "'s write to PC " + std::to_string(r.pc) + " waited " +
+                  std::to_string(r.admitted - r.head_from) + " cycles, over the bound of " + std::to_string(bound));
+        }
+      }
+
+      if (holder_admitted < 0) {
+        const int count = ++taken[size_t(a.channel)];
+        takers += (takers.empty() ? "" : ",") + std::to_string(a.channel);
+        if (own_frees > 0) takes_after_free++;
+        if (r.credit_cycles <= sure_plain) {
+          tb.fail(run + "channel " + std::to_string(a.channel) + "'s write to PC " + std::to_string(r.pc) +
+                  " was admitted after " + std::to_string(r.credit_cycles) +
+                  " credit cycles, not urgent, while the urgent write to PC 0 waited");
+        }
+        if (count == 2) {
+          tb.fail(run + "channel " + std::to_string(a.channel) + " took lane 0 from the urgent write to PC 0 twice");
+        }
+      } else if (empty_admitted < 0 && a.channel != empty_writer) {
+        if (++ahead[size_t(a.channel)] == 2) {
+          tb.fail(run + "channel " + std::to_string(a.channel) +
+                  " was admitted twice on lane 0 ahead of the write to PC 16 after the urgent write");
+        }
+      }
+      if (a.channel == empty_writer && empty_admitted < 0) empty_admitted = r.admitted;
+    };
+
+    auto advance = [&] {
+      if (reading) {
+        while (tb.source[size_t(reader)].size() < 2) tb.push(reader, own);
+      }
+      const auto& empty_window = tb.window[size_t(empty_writer)];
+      if (back >= 0 && empty_admitted < 0 && !empty_window.empty() && empty_window.front().head_from <= tb.cycle &&
+          tb.offer_valid[0] && tb.credit_mirror[size_t(empty)] > 0) {
+        empty_ready_cycles++;
+      }
+      admissions.clear();
+      tb.step();
+      lane_one.update(tb);
+      if (back >= 0) lane_zero.update(tb);
+      for (const Admission& a : admissions) judge(a);
+      if (back >= 0 && holder_admitted < 0 && own_frees > read_channels + 1 + takes_after_free &&
+          !late_holder_reported) {
+        late_holder_reported = true;
+        tb.fail(run + "the urgent write to PC 0 was not admitted by PC 0's free entry " + std::to_string(own_frees) +
+                " after the return, with " + std::to_string(read_channels) + " read channel at PC 0");
+      }
+    };
+
+    auto finish = [&] {
+      tb.on_admit = nullptr;
+      tb.drain = [](int) { return true; };
+    };
+
+    // STALL, POOL TAKEN
+    for (int i = 0; i < kPoolDepth / 2; i++) {
+      tb.push(filler, fill_a);
+      tb.push(filler, fill_b);
+    }
+    for (int i = 0; i < 200 && tb.admitted_count[size_t(filler)] < kPoolDepth; i++) advance();
+    for (int i = 0; i < 4; i++) advance();
+    if (tb.admitted_count[size_t(filler)] != kPoolDepth || tb.offer_valid[0]) {
+      tb.fail(run + "lane 0's 16 pool lines were not all taken by the writes to PCs 8 and 24 (" +
+              std::to_string(tb.admitted_count[size_t(filler)]) + " admitted)");
+      finish();
+      break;
+    }
+
+    // URGENT COUNT
+    tb.push(holder, own);
+    for (int i = 0; i < 2 * kUrgentMisses; i++) advance();
+    const auto& holder_window = tb.window[size_t(holder)];
+    if (holder_window.empty() || holder_window.front().credit_cycles < sure_urgent) {
+      tb.fail(run + "the write to PC 0 did not stay in its window for " + std::to_string(sure_urgent) +
+              " credit cycles of PC 0 while lane 0 had no pool line");
+      finish();
+      break;
+    }
+
+    // READS FILL PC 0, LANE 1 UNTOUCHED
+    lane_one.start(tb, 1);
+    tb.push(lane_one_writer, lane_one_pc);
+    reading = true;
+    for (int i = 0; i < 400 && (tb.credit_mirror[size_t(own)] > 0 || lane_one_admitted < 0); i++) advance();
+    if (tb.credit_mirror[size_t(own)] > 0) {
+      tb.fail(run + "the reads did not fill PC 0 while its urgent write had no pool line (" +
+              std::to_string(tb.credit_mirror[size_t(own)]) + " credits left)");
+      finish();
+      break;
+    }
+    if (lane_one_admitted < 0) {
+      tb.fail(run + "the write to PC 1 was not admitted while lane 0 had an urgent head");
+      finish();
+      break;
+    }
+    for (int i = 0; i < 40; i++) advance();
+
+    // PHY BACK
+    stalled = false;
+    back = tb.cycle;
+    lane_zero.start(tb, 0);
+    std::vector<int64_t> target(size_t(tb.channels));
+    for (const auto& [channel, pc] : late_writes) {
+      for (int k = 0; k < late_count; k++) tb.push(channel, pc);
+      target[size_t(channel)] = tb.admitted_count[size_t(channel)] + late_count;
+    }
+    auto late_done = [&] {
+      for (const auto& write : late_writes) {
+        if (tb.admitted_count[size_t(write.first)] < target[size_t(write.first)]) return false;
+      }
+      return holder_admitted >= 0;
+    };
+    const int64_t limit = first_free + 4000;
+    for (int64_t i = 0; i < limit && !late_done(); i++) advance();
+    if (!late_done()) {
+      tb.fail(run + (holder_admitted < 0 ? "the urgent write to PC 0 was" : "the writes after the return were") +
+              " not admitted within " + std::to_string(limit) + " cycles of the return");
+      finish();
+      break;
+    }
+
+    tb.notes.push_back(run + "urgent write admitted at +" + std::to_string(holder_admitted - back) +
+                       ", write to PC 16 at +" + std::to_string(empty_admitted - back) + " after " +
+                       std::to_string(empty_ready_cycles) + " cycles with a pool line and a credit, lane taken by " +
+                       (takers.empty() ? std::string("none") : "channels " + takers));
+
+    reading = false;
+    tb.source.assign(size_t(tb.channels), {});
+    tb.drain_all(4000);
+    finish();
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -551,13 +814,16 @@ int main(int argc, char** argv) {
     if (std::strncmp(argv[i], "--test=", 7) == 0) only = argv[i] + 7;
   }
 
+  // A case runs only in a build with at least lane_pcs PCs per lane.
   struct Case {
     const char* name;
     void (*fn)(Bench&);
+    int lane_pcs;
   } cases[] = {
-      {"write_starve", test_write_starve},
-      {"random_drain", test_random_drain},
-      {"random_bound", test_random_bound},
+      {"write_starve", test_write_starve, 1},
+      {"random_drain", test_random_drain, 1},
+      {"random_bound", test_random_bound, 1},
+      {"urgent_full_pool", test_urgent_full_pool, 4},
   };
 
   int passed = 0;
@@ -565,6 +831,7 @@ int main(int argc, char** argv) {
   for (const Case& c : cases) {
     if (!only.empty() && only != c.name) continue;
     Bench tb(c.name, seed);
+    if (tb.pcs / kLanes < c.lane_pcs) continue;
     c.fn(tb);
     const bool ok = tb.ok();
     std::string notes;
