@@ -87,8 +87,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - top_mig_small_rate_cap moves 4 buckets where the large build moves 6, because the spare entries of a one-stack table allow no more. Before the router window it lost W 0.090 beats per cycle against the 0.10 bound on its seed, and 0.002 to 0.074 on seeds 2 to 4 (not in the list). With the window it loses R 0.068 and W 0.052 on its seed.
    * - The PCs of a stack can issue their first REFpbs together after reset.
      - In the small build at seed 405, PCs 0 to 5 issued their first REFpb in one cycle, PCs 6 to 10 followed 16 cycles later and PCs 11 to 15 32 cycles later, despite the pace pulse of each PC being offset by three cycles. The specification allows it, but the stagger is weaker than the pulses suggest.
-   * - Some checks of the edge tests where requests meet rest on repeated runs.
-     - end_edges finds the swap edge from TABLE reads in runs that replay one stimulus, so the TABLE read edge is checked only against the busy clear and INT_STATUS. reset_apb_edges cannot tell a lost EXTENT write from a reset one, because both read 0, and locked_phy_edge does not check that a new TIM value is used from edge n + 2.
+   * - end_edges rests on repeated runs, and reset_apb_edges and locked_phy_edge check part of their rules only.
+     - end_edges finds the swap edge w from TABLE reads in runs that replay one stimulus, and checks the busy clear, INT_STATUS bit 1 and the refusals against it. The TABLE read edge cannot be checked on its own, because no port shows w. The interface specification ties w only to these register effects, so a design with all of them one edge late looks the same at the ports as one whose swap comes an edge later. reset_apb_edges also writes EXTENT with the setup phase ending from r - 2 to r + 3. No reset follows those writes, so a write wrongly taken at r + 1 or lost at r + 2 shows in the read-back and in whether host traffic through the entry passes. For the EXTENT write held while ``rst_n`` falls, the reset clears every register, so a write that was dropped and one that was taken and then cleared look the same at the ports. For that write the test checks only that it does not come back after the reset, by read-back and by traffic through its entry once its granule is owned and mapped. locked_phy_edge checks the edge n + 2 for tRCD, tRRD_S and tCCD_S, on the spacing that the first command after the PHYs return starts. In both builds the first ACT came at the first edge with the PHYs ready and already used the new value at n + 1, which the rule allows, so at n + 1 only the smaller of the two values is checked. The first RD came at n + 2 even with the PHYs back at n + 1, so no column-to-column spacing started at n + 1. The RD after an ACT and the second RD came one cycle after tRCD and tCCD_S allowed, so those two checks would also pass a value one cycle short, and only tRRD_S was met exactly. Spacings that started before the PHYs went down, and the other 14 registers, are checked at this edge only by the scheduler bench.
    * - With idle row close on, the top-level refresh pointer model cannot tell an idle PRE from the PRE that closes a bank for its REFpb.
      - The PRE is the same on the bus. idle_close_refresh_hot keeps both readings until the next REFpb, so while the bit is set it does not check that the REFpb after a refresh PRE goes to that bank. refresh_round_robin checks it exactly with the bit clear. The scheduler bench's row rules also treat every PRE that is not a refresh command as a queue PRE, which they allow since an idle PRE closes only a row no queued request targets.
    * - Some idle-close assertions restate the RTL or hold only indirectly.
@@ -96,7 +96,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - The router's write wait bound holds only while the PC credits and pool offers of the lane come back within 64 cycles.
      - ``a_write_wait`` checks a write head against the bound of the architecture (3,700 cycles in the small build, 6,166 in the large) only if no PC of its lane kept a zero credit count and its lane's pool offer was not down for more than 64 cycles while it waited. A head that waits through a longer gap, such as the bring-up after reset or a PHY drop, is not checked. The checker prints the count of such heads per write channel. In the small build's router tests of ``dv/top`` and ``dv/top_mig`` and its perf_full it left 1 to 9 write heads per test unchecked, and it counted no urgent head, so the urgent rule runs only in the router testbench. The conditions that the second entry target another PC and, for a write, another lane cannot change the choice, because such an entry could not request anyway, so a fault that drops them is not caught.
    * - In the large build a write head can become urgent while its lane's pool is full, such as during a PHY stall.
-     - The head counts the cycles in which its PC has a credit, and a PC with room in its queue keeps its credits while the 16 pool lines of its lane are taken by writes to the lane's other PCs. The urgent head then holds the lane. If reads fill its own PC meanwhile, a write to an empty PC of the same lane waits until that PC frees an entry, which its column commands bound once the PHY is back. Counting only cycles with a pool offer as well would avoid it, but in a lane whose pool is refilled as fast as it drains a head could then lose every chance without counting, which is the wait the rule removes, so the count is kept as it is. The small build cannot reach the case, because its 16 pool lines equal the two 8-entry queues of a lane. No test runs it.
+     - The head counts the cycles in which its PC has a credit, and a PC with room in its queue keeps its credits while the 16 pool lines of its lane are taken by writes to the lane's other PCs. The urgent head then holds the lane. If reads fill its own PC meanwhile, a write to an empty PC of the same lane waits until that PC frees an entry, which its column commands bound once the PHY is back. Counting only cycles with a pool offer as well would avoid it, but in a lane whose pool is refilled as fast as it drains a head could then lose every chance without counting, which is the wait the rule removes, so the count is kept as it is. The small build cannot reach the case, because its 16 pool lines equal the two 8-entry queues of a lane. router_large_urgent_full_pool runs it in the router testbench, with PC 0's first free entry 12 and 300 cycles after the stall. In both runs the urgent write was admitted one cycle after PC 0 freed that entry, and the write to the empty PC 16 one cycle after it, although it had had a pool line and a credit at its PC for 11 and 299 cycles. In the 300-cycle run the writes to the lane's other PCs turned urgent and each took the lane from the holder once, which the rule allows. The order in which the lane arbiter ranks the write channels is not given, so whether a write that turns urgent behind the holder takes the lane from it is not fixed by the documents, and the test accepts either. The whole block does not run the case.
    * - No test sends a FIXED read longer than 16 beats.
      - AXI4 limits FIXED bursts to 16 beats, and the block takes longer ones as one segment of up to 256 beats in one line, which the read tracker's wait bound counts. The benches draw FIXED lengths of 1 to 16 only, so the 256-beat segment and the bound it sets are not run.
    * - The router window tests separate the window from in-order service by a few percent.
