@@ -58,7 +58,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - A burst that is both malformed and aimed at another host's extent is logged as a protocol error only.
      - The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe.
    * - A read segment whose data lands after the R pick has passed its slot waits for a round of the other ready segments, also behind younger ones.
-     - The pick rotates from the last winner, which bounds every wait at 127 segments and 32,516 R handshakes but is not oldest first. In late_line of the tracker bench a full-line read that landed last waited 7,997 R beats behind 125 narrow segments of 64 beats, where the pick from the youngest allocation sent it at once, inside another segment. With full-line reads a round is at most one beat per ready entry, and the small build's p99 figures moved by one or two cycles. Its perf_full p99 went from 146 against 144 cycles (+1.4%) to 148 against 142 (+4.2%), and the 0.4 point of refresh_spread_p99 from 17.0% to 18.2% above refresh off (listed above).
+     - The pick rotates from the last winner, which bounds every wait at 127 segments after the pick and 32,516 R handshakes but is not oldest first (the segment count at the R port is listed below). In late_line of the tracker bench a full-line read that landed last waited 7,997 R beats behind 125 narrow segments of 64 beats, where the pick from the youngest allocation sent it at once, inside another segment. With full-line reads a round is at most one beat per ready entry, and the small build's p99 figures moved by one or two cycles. Its perf_full p99 went from 146 against 144 cycles (+1.4%) to 148 against 142 (+4.2%), and the 0.4 point of refresh_spread_p99 from 17.0% to 18.2% above refresh off (listed above).
    * - At or below the low watermark, with no read eligible or the write pool nearly full, the write mode can change every cycle.
      - The batching rule is followed as written. Both the switch to writes and the return to reads then hold at once, so the mode register alternates until one condition clears. Only the mode register shows it, because no write can issue in that state or the lane is taking writes anyway.
    * - The rebalancer walk bench sees the visit timing of the small build only as the absence of every output, and its random test rarely drops a reporting visit at its choice or slot count.
@@ -93,8 +93,10 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - ``a_write_wait`` checks a write head against the bound of the architecture (3,700 cycles in the small build, 6,166 in the large) only if no PC of its lane kept a zero credit count and its lane's pool offer was not down for more than 64 cycles while it waited. A head that waits through a longer gap, such as the bring-up after reset or a PHY drop, is not checked. The checker prints the count of such heads per write channel. In the small build's router tests of ``dv/top`` and ``dv/top_mig`` and its perf_full it left 1 to 9 write heads per test unchecked, and it counted no urgent head, so the urgent rule runs only in the router testbench. The conditions that the second entry target another PC and, for a write, another lane cannot change the choice, because such an entry could not request anyway, so a fault that drops them is not caught.
    * - In the large build a write head can become urgent while its lane's pool is full, such as during a PHY stall.
      - The head counts the cycles in which its PC has a credit, and a PC with room in its queue keeps its credits while the 16 pool lines of its lane are taken by writes to the lane's other PCs. The urgent head then holds the lane. If reads fill its own PC meanwhile, a write to an empty PC of the same lane waits until that PC frees an entry, which its column commands bound once the PHY is back. Counting only cycles with a pool offer as well would avoid it, but in a lane whose pool is refilled as fast as it drains a head could then lose every chance without counting, which is the wait the rule removes, so the count is kept as it is. The small build cannot reach the case, because its 16 pool lines equal the two 8-entry queues of a lane. No test runs it.
-   * - No test sends a FIXED read longer than 16 beats.
-     - AXI4 limits FIXED bursts to 16 beats, and the block takes longer ones as one segment of up to 256 beats in one line, which the read tracker's wait bound counts. The benches draw FIXED lengths of 1 to 16 only, so the 256-beat segment and the bound it sets are not run.
+   * - No test sends a FIXED write longer than 16 beats, and FIXED reads of 17 to 256 beats run in the read tracker bench and in one top-level test only.
+     - AXI4 limits FIXED bursts to 16 beats, and the block takes longer ones as one segment of up to 256 beats in one line. The tracker bench sends FIXED reads of every length up to 256 alone, behind and among other segments and in random traffic, and fixed_long_read sends them at every size through the whole block. The top-level random traffic and bursts_directed still draw FIXED lengths of 1 to 16, so a long FIXED write and long FIXED reads under random top-level traffic are not run. The closest wait to the beat bound was 32,377 of its 32,516 R beats (fixed_late_line).
+   * - A read segment can wait behind more than 127 other segments at the R port.
+     - fixed_long_late of the tracker bench fails on it in both builds. Responses and order in the interface specification allows at most 127 other segments between the cycle a segment becomes ready and its first beat, and 7 segments of that test waited behind 128 to 130, counted from four cycles after their data landed. In one case the line 0x3b6da4 landed in entry 61 at cycle 52,195, just after the previous segment of that entry had been picked. The last beats of the previous segments of entries 60 and 61 were still in the R output queue and left at 52,200 and 52,201, and then every other entry sent one segment before the line's first beat at 58,573, so 129 other segments went ahead of it. The architecture's R pick bounds the wait at one segment of each of the other 127 entries after the pick, and counts the up to four beats already picked into the R pipeline and queue in the beat bound of 32,516, but not in the segment bound, where they can add up to four segments. The beat bound held in every test. Either the specification's segment bound or the pick has to change, and neither was done while the RTL is frozen. With FIXED lengths of 1 to 16 the same knobs passed (at most 99 segments), because the tracker seldom fills.
    * - The router window tests separate the window from in-order service by a few percent.
      - Under a lasting overload of one PC a channel's long-run rate is fixed by its share of that PC, so router_hot_pc holds the PC full with writes and checks only the reads of other PCs against a bound from the window rule and a round-robin wait. In-order service missed it by a few percent (0.83 to 0.91 of the reference), and one port reached 0.92 of the reference against 0.99 for the other. router_hot_mig does not assert that a pass happened, which the cover points of the router checker show in ``make coverage`` only. The model handles EXTENT and OWNER writes that revoke, so router_hot_fence lets a port go idle before its granule comes back.
    * - Only a directed test makes the migration engine's copy read pass a blocked head in the router, and its check of the pass rests on a timing the ports do not show.

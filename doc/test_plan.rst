@@ -108,8 +108,10 @@ that they never wrote (see ``doc/known_issues.rst``).
      - tests
      - checked against
    * - INCR, WRAP and FIXED bursts of every size, narrow and unaligned beats, write merging
-     - bursts_directed, random_traffic, backpressure
-     - the model's data for every byte, read-back of each shape
+     - bursts_directed, fixed_long_read, random_traffic, backpressure
+     - the model's data for every byte, read-back of each shape, and in fixed_long_read FIXED reads of
+       17 to 256 beats at every size with RREADY high in 70% of cycles, every beat compared and
+       CNT_RD_LINES counting one line per FIXED read
    * - W beats ahead of AW, at least four
      - w_ahead_exclusive, random_traffic
      - W handshakes counted while AW is held
@@ -662,10 +664,20 @@ in use map to the device granules of the same number, so the model's data for a 
 line, and every R beat is checked against the line that the AXI address rules give for it, together
 with RRESP, RLAST and the order within each ID. The bench also checks the rule of Responses and order
 in the interface specification that once a line segment has sent its first beat, every R beat up
-to its last belongs to it.
+to its last belongs to it. At the end of every test the line requests must equal the line segments
+of the bursts taken, one per run of beats in one line.
+
+The bench checks the wait bound of Responses and order on its own, in every test. A segment is
+taken as ready four cycles after its data lands, which is the first cycle its beat can be on R, and
+after the last R handshake of the segment ahead of it on its ID. The specification places neither
+event at the ports, so these are its latest readings and the wait counted is never longer than the
+block's own. From that cycle to its first beat, the R beats of other segments must be at most
+32,516 and the other segments that send a beat at most 127. A segment whose line is in flight in
+another segment at the same time is not counted, because the bench cannot tell which return is its
+own. A segment sent before any data of its line came back fails.
 
 The random tests vary the AR rate, the share of narrow, WRAP and FIXED bursts, the number of IDs
-(2 to 64), RREADY (held high, random, periodic and mostly low) and the share of lines returned
+(2 to 128), RREADY (held high, random, periodic and mostly low) and the share of lines returned
 hundreds of cycles late. late_line holds the lines of 128 reads and returns a full-line read last,
 behind 127 narrow reads of 64 beats, so that it lands after the pick has passed its slot, and it
 prints how many R beats it waited. The wait assertions of the tracker checker (``pick_wait_runs``
@@ -673,6 +685,55 @@ and ``pick_wait_beats``) run in every test. With the pick of the RTL before desi
 full_lines and narrow_mix failed the segment rule and rready_periodic stopped on
 ``pick_wait_runs``. With the wait assertions turned off, every test of the bench failed the segment
 rule and late_line sent the late line 4 R beats after its data, inside another segment.
+
+FIXED reads longer than the 16 beats of AXI4 are not protocol errors for the block, so they are
+served like the others, with every beat in the line of AxADDR and the whole burst one segment in one
+tracker entry. The tests below send them with lengths up to 256 beats. The late tests also check the
+wait from below, from the R pick of the architecture (a scan upward over the entries from the last
+winner, where the entry is the line's tag). Every segment that has been ready for 16 cycles and whose
+tag lies between the segment on R and the late one must go first, and so must the rest of the segment
+on R.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - test
+     - stimulus
+     - checked besides the beats
+   * - fixed_alone
+     - every FIXED length from 16 to 256 beats, one burst at a time, at sizes 1 to 64 bytes and an
+       unaligned address, with RREADY high in 70% of cycles
+     - exactly one line request per burst
+   * - fixed_late_line
+     - a one-beat read returned last, behind 127 FIXED reads of 256 beats
+     - the wait bound, and at least 100 ready segments ahead of it in the rotation
+   * - fixed_late_segment
+     - a FIXED read of 256 four-byte beats at an unaligned address returned last, behind 126
+       single-line reads (FIXED of 17 to 256 beats, narrow INCR of 64 beats, WRAP of 16 beats and
+       full lines) that land while RREADY is low, with a read of its ID behind it
+     - as fixed_late_line
+   * - fixed_tracker_fill
+     - RREADY low for 3,000 cycles with 126 FIXED reads of 17 to 256 beats, then a four-line read
+       and ten FIXED reads of 256 beats queued
+     - exactly 129 bursts taken and ARREADY low (126 entries, then the four-line read and two more
+       in the AR queue)
+   * - fixed_long_mix
+     - random, 35% FIXED of 1 to 256 beats, 32 IDs, 10% of lines 400 cycles late
+     - the wait bound
+   * - fixed_long_late
+     - random, 60% FIXED of 1 to 256 beats, 128 IDs, RREADY high for 30 of every 50 cycles, 20% of
+       lines 2,000 cycles late
+     - the wait bound
+
+fixed_late_line waited 32,377 R beats of 127 segments against the bound of 32,516, and the rotation
+gave at least 30,585 beats of 120 segments. fixed_long_late fails the segment bound in both builds,
+with 128 to 130 other segments in 7 waits (``doc/known_issues.rst``). With FIXED lengths of 1 to 16
+and 1 to 64 its knobs passed, with at most 99 and 121 segments, because the tracker seldom filled.
+Each check of these tests failed on a copy of the bench with its expected value broken (a bound of
+32,000 beats or 126 segments, other data, RLAST or RRESP on FIXED beats past the sixteenth, one more
+line request per long FIXED burst, 130 bursts taken, ARREADY expected high, a rotation floor one
+segment higher per entry, and long segments taken as never landed).
 
 Rebalancer walk
 ---------------

@@ -238,6 +238,47 @@ void test_bursts_directed(TopBench& tb, TestResult& result) {
   result.notes.push_back(std::to_string(count) + " burst shapes written and read back");
 }
 
+// FIXED reads of 17 to 256 beats at every size, each from a written line, mixed with one-line
+// reads of other IDs and with RREADY low in some cycles.
+void test_fixed_long_read(TopBench& tb, TestResult& result) {
+  tb.power_up();
+  Layout layout = tb.basic_layout(false);
+  tb.program(layout);
+  static const int kLengths[] = {17, 31, 64, 100, 128, 200, 255, 256};
+  uint32_t salt = 11;
+  uint64_t fixed_beats = 0;
+  int bursts = 0;
+  for (int port = 0; port < std::min(2, kNumPorts); port++) {
+    AxiHostAgent& host = *tb.hosts[size_t(port)];
+    host.knobs.rready = 0.7;
+    std::vector<uint64_t> lines;
+    for (int k = 0; k < 16; k++) {
+      lines.push_back(tb.host_addr(port, 1, 0x7000ull * uint64_t(port + 1) + 64ull * uint64_t(k)));
+      AxiBurst b = line_burst(lines.back());
+      host.queue_write(b, pattern_beats(b, salt++));
+    }
+    tb.drain();
+    for (int size = 0; size <= 6; size++) {
+      for (int k = 0; k < 8; k++) {
+        AxiBurst b;
+        b.burst = AXI_FIXED;
+        b.size = size;
+        b.len = kLengths[(k + size) % 8] - 1;
+        b.id = uint32_t(k % 4);
+        b.addr = lines[size_t(k)] + ((uint64_t(k) * 13 + uint64_t(size) * 5) & 63);
+        host.queue_read(b);
+        host.queue_read(line_burst(lines[size_t(8 + k)], uint32_t(4 + k % 3)));
+        fixed_beats += uint64_t(b.beats());
+        bursts++;
+      }
+      tb.drain();
+    }
+  }
+  require_checked(tb, fixed_beats + uint64_t(bursts));
+  tb.check_counters();
+  result.notes.push_back(std::to_string(bursts) + " FIXED reads of " + std::to_string(fixed_beats) + " beats");
+}
+
 TrafficMix default_mix() {
   TrafficMix mix;
   return mix;
@@ -1238,6 +1279,7 @@ const std::vector<TestEntry>& registry() {
       {"one_pc_stream", test_one_pc_stream, false},
       {"all_ports_all_pcs", test_all_ports_all_pcs, false},
       {"bursts_directed", test_bursts_directed, false},
+      {"fixed_long_read", test_fixed_long_read, false},
       {"random_traffic", test_random_traffic, false},
       {"backpressure", test_backpressure, false},
       {"isolation_random", test_isolation_random, false},
