@@ -97,11 +97,24 @@ module hbc_migrate
   logic             [     SLOT_MAP-1:0] target_used_q;
   logic             [TABLE_ENTRIES-1:0] moving_q;
   logic                                 shared_slot_q;
+  logic                                 past_budget_q;
   logic                                 entry_moving;
   logic             [              1:0] check_error;
 
   assign entry_moving = (entry_stage_q != entry_cur_q);
-  assign check_error  = shared_slot_q ? 2'd1 : ((target_used_q & cur_used_q) != '0) ? 2'd2 : 2'd0;
+
+  // The lowest code that holds anywhere in the table is reported.
+  always_comb begin
+    if (shared_slot_q) begin
+      check_error = 2'd1;
+    end else if ((target_used_q & cur_used_q) != '0) begin
+      check_error = 2'd2;
+    end else if (past_budget_q) begin
+      check_error = 2'd3;
+    end else begin
+      check_error = 2'd0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,6 +143,32 @@ module hbc_migrate
     end
   end
 
+  // BUDGETS
+  // The budgets are taken with the start, so a REGION_SHARE write to a disabled MIG_REGION during
+  // the check cannot change its result. Only an entry that moves is held to them, because the
+  // current table of an enabled region may keep entries past a budget lowered while it was disabled.
+  logic [NUM_STACKS-1:0][BUDGET_W-1:0] budget_q;
+  logic [BUDGET_W-1:0] entry_budget;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      budget_q <= '0;
+    end else if (start_req) begin
+      for (int s = 0; s < NUM_STACKS; s++) begin
+        budget_q[s] <= cfg_region_stack[cfg_mig_region][s].budget;
+      end
+    end
+  end
+
+  always_comb begin
+    entry_budget = '0;
+    for (int s = 0; s < NUM_STACKS; s++) begin
+      if (int'(entry_stage_q.stack) == s) begin
+        entry_budget = budget_q[s];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_used_q    <= '0;
@@ -137,12 +176,14 @@ module hbc_migrate
       target_used_q <= '0;
       moving_q      <= '0;
       shared_slot_q <= 1'b0;
+      past_budget_q <= 1'b0;
     end else if (start_req) begin
       cur_used_q    <= '0;
       stage_used_q  <= '0;
       target_used_q <= '0;
       moving_q      <= '0;
       shared_slot_q <= 1'b0;
+      past_budget_q <= 1'b0;
     end else if (entry_valid_q) begin
       cur_used_q[slot_index(entry_cur_q)]     <= 1'b1;
       stage_used_q[slot_index(entry_stage_q)] <= 1'b1;
@@ -152,6 +193,9 @@ module hbc_migrate
       if (entry_moving) begin
         target_used_q[slot_index(entry_stage_q)] <= 1'b1;
         moving_q[entry_index_q]                  <= 1'b1;
+        if ({1'b0, entry_stage_q.slot} >= entry_budget) begin
+          past_budget_q <= 1'b1;
+        end
       end
     end
   end
@@ -556,7 +600,8 @@ module hbc_migrate
   end
 
   // UNUSED INPUTS
-  // Stack placement is the map's job and copy-read admissions are only checked.
+  // Stack placement is the map's job and copy-read admissions are only checked. Of the region
+  // stacks only the budgets of MIG_REGION are read.
   logic unused_inputs;
   always_comb begin
     unused_inputs = ^{cfg_rebal.hot_threshold, cfg_rebal.hysteresis, cfg_rebal.auto_enable,

@@ -81,6 +81,7 @@ module hbc_regs
       .apb_psel            (apb_psel),
       .apb_penable         (apb_penable),
       .apb_pwrite          (apb_pwrite),
+      .apb_pwdata          (apb_pwdata),
       .apb_prdata          (apb_prdata),
       .apb_pready          (apb_pready),
       .apb_pslverr         (apb_pslverr),

@@ -8,6 +8,7 @@ module hbc_regs_apb
     input logic apb_psel,
     input logic apb_penable,
     input logic apb_pwrite,
+    input logic [31:0] apb_pwdata,
     output logic [31:0] apb_prdata,
     output logic apb_pready,
     output logic apb_pslverr,
@@ -65,6 +66,20 @@ module hbc_regs_apb
     end
   end
 
+  // OWNER PORT CHECK
+  // Unlike the other data checks this one is kept here and not in the isolation block, which holds
+  // OWNER. It needs only PWDATA[1:0] and the port count, and is registered in the setup phase like
+  // the others. The compare is made at integer width, so in the large build it is never true.
+  logic setup_port_bad_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_port_bad_q <= 1'b0;
+    end else if (apb_setup) begin
+      setup_port_bad_q <= (32'(apb_pwdata[1:0]) >= NUM_PORTS);
+    end
+  end
+
   assign apb_prdata  = read_data_q;
   assign apb_pready  = !(iso_hold && iso_busy);
   assign apb_pslverr = apb_access && ((decode_q.sel == REG_NONE) || (apb_pwrite && write_refused));
@@ -111,6 +126,9 @@ module hbc_regs_apb
       end
       REG_STAGING: begin
         write_refused = config_locked || setup_stage_bad_q;
+      end
+      REG_OWNER: begin
+        write_refused = setup_port_bad_q;
       end
       default: write_refused = 1'b0;
     endcase

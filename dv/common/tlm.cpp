@@ -200,6 +200,7 @@ bool RegModel::write(uint32_t addr, uint32_t data, bool& known, uint64_t cycle) 
     cfg.extent[port][granule].granule = int(field(data, 0, kDevGranW));
   } else if (addr >= 0x3000 && addr < 0x4000) {
     int granule = int((addr - 0x3000) / 4);
+    if (int(field(data, 0, 2)) >= kNumPorts) return true;
     cfg.owner[granule].valid = (data >> 31) & 1;
     cfg.owner[granule].port = int(field(data, 0, kPortW));
   } else if (addr >= 0x4000 && addr < 0x4800) {
@@ -225,6 +226,19 @@ bool RegModel::write(uint32_t addr, uint32_t data, bool& known, uint64_t cycle) 
     cfg.staging[index].slot = slot;
   }
   return false;
+}
+
+int RegModel::start_result() const {
+  const TlmEntry* current = cfg.table[cfg.mig_region];
+  bool shared = false, in_use = false, past = false;
+  for (int i = 0; i < kTableEntries; i++) {
+    const TlmEntry& e = cfg.staging[i];
+    for (int j = 0; j < i; j++) shared |= e.stack == cfg.staging[j].stack && e.slot == cfg.staging[j].slot;
+    if (e.stack == current[i].stack && e.slot == current[i].slot) continue;
+    for (int j = 0; j < kTableEntries; j++) in_use |= e.stack == current[j].stack && e.slot == current[j].slot;
+    past |= e.slot >= cfg.region_stack[cfg.mig_region][e.stack].budget;
+  }
+  return shared ? 1 : in_use ? 2 : past ? 3 : 0;
 }
 
 bool RegModel::read(uint32_t addr, uint32_t& value, uint32_t& mask) const {

@@ -72,6 +72,10 @@ class RegModel {
 
   bool mapped(uint32_t addr) const;
 
+  // MIG_STATUS[2:1] of a start from the present tables and budgets, which is the lowest code whose
+  // condition holds for any staging entry, or 0 for an accepted start.
+  int start_result() const;
+
   TlmConfig cfg;
   TlmConfig prev_cfg;  // before the last accepted table write, for same-cycle handshakes
   bool phy_ready_any = false;

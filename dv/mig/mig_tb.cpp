@@ -1,9 +1,11 @@
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <map>
 #include <memory>
 #include <random>
@@ -165,7 +167,8 @@ struct Bench {
     Entry stage[ENTRIES];
     int rate = 25;
     int burst = 4;
-    int budget = SLOTS;  // slot budget of the region on every stack
+    int budget[2] = {SLOTS, SLOTS};  // slot budget of the region per stack
+    int other_budget = 0;            // slot budget of every other region
 
     // memory at every stack location, and the latest data per line
     std::map<uint64_t, Line> mem;
@@ -274,11 +277,11 @@ struct Bench {
                 put_bits(top->cfg_cur_table, (r * ENTRIES + i) * ENTRY_W, SLOT_W, cur[r][i].slot);
                 put_bits(top->cfg_cur_table, (r * ENTRIES + i) * ENTRY_W + SLOT_W, 1, cur[r][i].stack);
             }
-            // home share, slot budget and base of every stack; the engine does not use them
+            // home share, slot budget and base of every stack; the engine reads only the budgets
             for (int st = 0; st < NUM_STACKS; st++) {
                 int lsb = (r * NUM_STACKS + st) * REGION_STACK_W;
                 put_bits(top->cfg_region_stack, lsb, 7, (r == region) ? ENTRIES / NUM_STACKS : 0);
-                put_bits(top->cfg_region_stack, lsb + 7, 8, (r == region) ? budget : 0);
+                put_bits(top->cfg_region_stack, lsb + 7, 8, (r == region) ? budget[st] : other_budget);
                 put_bits(top->cfg_region_stack, lsb + 15, STACK_LINE_W, 0);
             }
         }
@@ -324,7 +327,7 @@ struct Bench {
     // A random slot of the stack below the budget that neither table uses.
     int free_slot(int stack) {
         std::vector<int> free;
-        for (int slot = 0; slot < budget; slot++) {
+        for (int slot = 0; slot < std::min(budget[stack], SLOTS); slot++) {
             bool used = false;
             for (int i = 0; i < ENTRIES; i++) {
                 used |= cur[region][i] == Entry{stack, slot} || stage[i] == Entry{stack, slot};
@@ -336,6 +339,22 @@ struct Bench {
             return 0;
         }
         return free[size_t(rand_int(0, int(free.size()) - 1))];
+    }
+
+    // START CHECK MODEL
+    // The result that the interface specification gives for the tables and budgets of this cycle,
+    // which is the lowest code whose condition holds for any entry.
+    int expected_code() const {
+        bool shared = false;
+        bool in_use = false;
+        bool past = false;
+        for (int i = 0; i < ENTRIES; i++) {
+            for (int j = 0; j < i; j++) shared |= stage[i] == stage[j];
+            if (stage[i] == cur[region][i]) continue;
+            for (int j = 0; j < ENTRIES; j++) in_use |= stage[i] == cur[region][j];
+            past |= stage[i].slot >= budget[stage[i].stack];
+        }
+        return shared ? 1 : in_use ? 2 : past ? 3 : 0;
     }
 
     // Moves the given buckets to free slots, alternating stacks where there are two.
@@ -777,11 +796,12 @@ struct Bench {
     // The check ends at the 66th edge after the cycle of sw_start, where the result code changes and
     // a refused start drops busy. MIG_STATUS[13:8] and MIG_PTR hold until then. After the step of
     // offset k the outputs show cycle k + 1.
-    void step_through_check(bool refused, int code) {
+    void step_through_check(bool refused, int code, const std::function<void(int)>& during = nullptr) {
         const int code_before = int(top->mig_err_code);
         const uint64_t bucket_before = top->mig_bucket;
         const uint64_t ptr_before = top->mig_ptr;
         for (int k = 0; k <= 66; k++) {
+            if (during) during(k);
             step();
             const bool ended = (k == 66);
             if (bool(top->mig_busy) == (ended && refused)) fail("busy at the wrong edge of the start check", uint64_t(k + 1));
@@ -1027,11 +1047,11 @@ static bool test_rate_zero(Bench& tb) {
     return tb.errors == 0;
 }
 
-static void expect_refusal(Bench& tb, int code) {
+static void expect_refusal(Bench& tb, int code, const std::function<void(int)>& during = nullptr) {
     const uint64_t bucket = tb.top->mig_bucket;
     const uint64_t ptr = tb.top->mig_ptr;
     tb.start_migration();
-    tb.step_through_check(true, code);
+    tb.step_through_check(true, code, during);
     tb.run_to_end(2000);
     if (tb.top->mig_bucket != bucket || tb.top->mig_ptr != ptr) tb.fail("refused start changed MIG_STATUS bucket or MIG_PTR");
     if (tb.refused_events != 1) tb.fail("start not refused");
@@ -1060,6 +1080,138 @@ static bool refuse_case(Bench& tb, int expected) {
     }
     tb.fill_memory();
     expect_refusal(tb, (expected == 3) ? 1 : expected);
+    return tb.errors == 0;
+}
+
+// BUDGET OF MIG_REGION
+// The expected result comes from the model of the start check, and the case must give the code it
+// was built for. during(k) runs before the k-th step of the check.
+static void expect_start(Bench& tb, int code, const std::function<void(int)>& during = nullptr) {
+    const int model = tb.expected_code();
+    if (model != code) tb.fail("case does not give the code it was built for", uint64_t(model));
+    if (model != 0) {
+        expect_refusal(tb, model, during);
+        return;
+    }
+    tb.start_migration();
+    tb.step_through_check(false, 0, during);
+    if (!tb.region_enable) {
+        tb.step_to_empty_swap();
+        tb.run_to_end(2000);
+        tb.check_migration_done();
+        return;
+    }
+    tb.run_to_end(400000);
+    if (tb.refused_events) tb.fail("valid staging table refused", uint64_t(tb.last_err));
+    tb.drain_host();
+    tb.check_migration_done();
+    tb.check_final_contents();
+}
+
+static void set_budget(Bench& tb, int stack0, int stack1, int other) {
+    tb.budget[0] = stack0;
+    tb.budget[1] = stack1;
+    tb.other_budget = other;
+    tb.config_dirty = true;
+}
+
+// The current table uses slots 0..63 of the one stack, or 0..31 of each of two, so every slot
+// from 64 up is free. The other regions have budget 128, as if STAGING had been written under one
+// of them before MIG_REGION was set to this one.
+static bool test_refuse_past_budget(Bench& tb) {
+    setup(tb, 10, 300, 6);
+    set_budget(tb, 90, 90, SLOTS);
+    tb.stage[9] = Entry{0, 70};
+    tb.stage[5] = Entry{0, 100};
+    tb.fill_memory();
+    expect_start(tb, 3);
+    tb.stage[5] = Entry{0, 90};
+    expect_start(tb, 3);
+    tb.stage[5] = Entry{0, 89};
+    expect_start(tb, 0);
+
+    // each entry against the budget of its own stack
+    if (NUM_STACKS > 1) {
+        for (int low = 0; low < 2; low++) {
+            setup(tb, 10, 300, 6);
+            set_budget(tb, low == 0 ? 40 : SLOTS, low == 1 ? 40 : SLOTS, SLOTS);
+            tb.stage[5] = Entry{low, 50};
+            tb.fill_memory();
+            expect_start(tb, 3);
+            tb.stage[5] = Entry{1 - low, 50};
+            expect_start(tb, 0);
+        }
+    }
+    return tb.errors == 0;
+}
+
+// A disabled MIG_REGION's REGION_SHARE can be written during the check. The check uses the budget
+// of the start cycle whatever cycle the write lands in, lowered (accepted) or raised (code 3).
+static bool test_budget_latched(Bench& tb) {
+    const int lower_at[] = {1, tb.rand_int(2, 61), 62, 63, 64, 65};
+    for (int raise = 0; raise < 2; raise++) {
+        for (int at : lower_at) {
+            setup(tb, 10, 25, 4);
+            tb.region_enable = false;
+            tb.host_on = false;
+            const int start_budget = raise ? 64 : 100;
+            const int later_budget = raise ? 100 : 64;
+            set_budget(tb, start_budget, start_budget, 0);
+            tb.stage[ENTRIES - 1] = Entry{0, 80};
+            tb.fill_memory();
+            expect_start(tb, raise ? 3 : 0, [&tb, at, later_budget](int k) {
+                if (k == at) set_budget(tb, later_budget, later_budget, 0);
+            });
+        }
+    }
+    tb.host_on = true;
+    return tb.errors == 0;
+}
+
+// Current entries past the budget that the staging table keeps are not checked, so a table that
+// moves other buckets below the budget is taken.
+static bool test_unmoved_past_budget(Bench& tb) {
+    setup(tb, 10, 300, 6);
+    set_budget(tb, 90, 90, 0);
+    const Entry freed = tb.cur[tb.region][10];
+    tb.cur[tb.region][10] = Entry{freed.stack, 100};
+    tb.cur[tb.region][11] = Entry{tb.cur[tb.region][11].stack, 127};
+    tb.stage[10] = tb.cur[tb.region][10];
+    tb.stage[11] = tb.cur[tb.region][11];
+    tb.stage[20] = freed;
+    tb.stage[30] = Entry{0, 70};
+    tb.fill_memory();
+    expect_start(tb, 0);
+    return tb.errors == 0;
+}
+
+// Codes met on different entries, each order of two codes in the table. The lowest code wins.
+static bool test_refuse_order(Bench& tb) {
+    struct Case {
+        int first;
+        int second;
+    } cases[] = {{3, 1}, {1, 3}, {3, 2}, {2, 3}, {2, 1}, {1, 2}};
+    for (const Case& c : cases) {
+        setup(tb, 10, 300, 6);
+        set_budget(tb, 90, 90, SLOTS);
+        // entries 0 and 1 carry the first code, entries 50 and 51 the second
+        for (int pair = 0; pair < 2; pair++) {
+            const int a = pair ? 50 : 0;
+            const int b = a + 1;
+            const int code = pair ? c.second : c.first;
+            if (code == 1) {
+                tb.stage[a] = Entry{0, 70 + pair};
+                tb.stage[b] = Entry{0, 70 + pair};
+            } else if (code == 2) {
+                tb.stage[a] = tb.cur[tb.region][b];
+                tb.stage[b] = tb.cur[tb.region][a];
+            } else {
+                tb.stage[a] = Entry{0, 100 + pair};
+            }
+        }
+        tb.fill_memory();
+        expect_start(tb, std::min(c.first, c.second));
+    }
     return tb.errors == 0;
 }
 
@@ -1262,6 +1414,10 @@ int main(int argc, char** argv) {
         {"refuse_shared_slot", test_refuse_shared_slot},
         {"refuse_target_in_use", test_refuse_target_in_use},
         {"refuse_both", test_refuse_both},
+        {"refuse_past_budget", test_refuse_past_budget},
+        {"budget_latched", test_budget_latched},
+        {"unmoved_past_budget", test_unmoved_past_budget},
+        {"refuse_order", test_refuse_order},
         {"nothing_moves", test_nothing_moves},
         {"region_disabled", test_region_disabled},
         {"reset_mid_check", test_reset_mid_check},

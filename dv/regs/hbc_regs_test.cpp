@@ -386,7 +386,8 @@ static void test_header() {
   check(HBC_NUM_REGIONS == kRegions && HBC_TABLE_ENTRIES == kEntries && HBC_HOST_GRANULES == kHostGranules,
         "header table sizes");
   check(HBC_ERR_KIND_ISOLATION == 1 && HBC_ERR_KIND_REGION == 2 && HBC_ERR_KIND_PROTOCOL == 3, "header error kinds");
-  check(HBC_MIG_ERROR_SHARED_SLOT == 1 && HBC_MIG_ERROR_SLOT_IN_USE == 2, "header migration error codes");
+  check(HBC_MIG_ERROR_SHARED_SLOT == 1 && HBC_MIG_ERROR_SLOT_IN_USE == 2 && HBC_MIG_ERROR_PAST_BUDGET == 3,
+        "header migration error codes");
   check(hbc_entry(1, 5) == 0x105 && hbc_entry(0, 127) == 0x7F && hbc_entry(0, 128) == 0, "hbc_entry packing");
   check(HBC_SLOTS_PER_STACK == kSlots, "header slots per stack");
 }
@@ -622,6 +623,34 @@ static void held_write(uint32_t addr, uint32_t data, int busy_cycles, const std:
 
 static void fenced_write(uint32_t addr, bool extent, uint32_t data, uint32_t old_value, int busy_cycles) {
   held_write(addr, data, busy_cycles, [extent] { return fence_probe(extent); }, old_value, data, false);
+}
+
+// OWNER PORT REFUSAL
+// An OWNER write that names a port the build lacks waits for the lines in flight like any OWNER
+// write, then completes with PSLVERR and leaves the entry as it was.
+static void test_owner_port() {
+  const unsigned d = kDevGranules - 4;
+  const uint32_t addr = HBC_OWNER(d);
+  const uint32_t saved = read_ok(addr);
+  g_top->probe_granule = d;
+  int refused = 0;
+  for (uint32_t port = 0; port < 4; port++) {
+    for (uint32_t valid : {0x80000000u, 0u}) {
+      for (int busy = 0; busy < 3; busy++) {
+        const uint32_t before = (valid ^ 0x80000000u) | ((port + 1) % kPorts);
+        const uint32_t data = valid | 0x7FFFFFFCu | port;
+        const bool refuse = port >= kPorts;
+        write_ok(addr, before);
+        held_write(addr, data, busy, [] { return fence_probe(false); }, before, valid | port, refuse);
+        check(read_ok(addr) == (refuse ? before : (valid | port)), "OWNER[%u] after 0x%08x with %d cycles busy", d,
+              data, busy);
+        refused += refuse;
+      }
+    }
+  }
+  check(refused == int(4 - kPorts) * 6, "%d refused OWNER writes, expected %d", refused, int(4 - kPorts) * 6);
+  write_ok(addr, saved);
+  g_top->probe_granule = 0;
 }
 
 static void test_fence() {
@@ -901,8 +930,8 @@ static void test_region_stacks() {
 
 // BITS OUTSIDE THE FIELDS
 // Writes ignore the bits outside a field and reads return 0 there, so an all-ones write reads back
-// as the field mask. The build-dependent fields keep the low bits of the write, so in the small
-// build an OWNER write naming port 2 or 3 stores port 0 or 1.
+// as the field mask. OWNER is the exception, because a write whose bits [1:0] name a port the build
+// lacks is refused, whatever bit 31 holds.
 static void test_field_bits() {
   const unsigned r = 4, p = kPorts - 1, g = 17, d = kDevGranules - 3;
   const uint32_t saved_base = read_ok(HBC_REGION_BASE(r));
@@ -944,13 +973,23 @@ static void test_field_bits() {
   const uint32_t saved_owner = read_ok(HBC_OWNER(d));
   g_top->probe_granule = d;
   for (uint32_t port = 0; port < 4; port++) {
-    write_ok(HBC_OWNER(d), 0x80000000u | 0x7FFFFFFCu | port);
-    const uint32_t kept = port & low_mask(kPortW);
-    check(read_ok(HBC_OWNER(d)) == (0x80000000u | kept), "OWNER[%u] naming port %u reads 0x%x", d, port,
-          read_ok(HBC_OWNER(d)));
-    g_top->eval();
-    check(g_top->probe_owner == (0x80000000u | kept), "cfg_owner[%u] naming port %u is 0x%x, expected 0x%x", d, port,
-          g_top->probe_owner, 0x80000000u | kept);
+    for (uint32_t valid : {0x80000000u, 0u}) {
+      const uint32_t data = valid | 0x7FFFFFFCu | port;
+      uint32_t expect = valid | port;
+      if (port < kPorts) {
+        write_ok(HBC_OWNER(d), data);
+      } else {
+        // the granule stays with the last legal owner, also against a write that clears valid
+        expect = 0x80000000u | (kPorts - 1);
+        write_ok(HBC_OWNER(d), expect);
+        write_refused(HBC_OWNER(d), data, "port the build lacks");
+      }
+      check(read_ok(HBC_OWNER(d)) == expect, "OWNER[%u] after 0x%08x reads 0x%x, expected 0x%x", d, data,
+            read_ok(HBC_OWNER(d)), expect);
+      g_top->eval();
+      check(g_top->probe_owner == expect, "cfg_owner[%u] after 0x%08x is 0x%x, expected 0x%x", d, data,
+            g_top->probe_owner, expect);
+    }
   }
   write_ok(HBC_OWNER(d), saved_owner);
 
@@ -968,10 +1007,11 @@ static void test_field_bits() {
   g_top->probe_granule = 0;
 }
 
-// BUDGET CHECKED AT THE WRITE ONLY
-// A STAGING or TABLE entry is checked against its region's budget only when it is written. A later
-// MIG_REGION write or a lower budget leaves it in place, and a MIG_CTRL start still goes out. A
-// migration of a disabled region leaves that region's bases and shares writable.
+// BUDGET CHECKED AT THE WRITE
+// The register block checks a STAGING or TABLE entry against its region's budget only when it is
+// written. A later MIG_REGION write or a lower budget leaves it in place, and a MIG_CTRL start still
+// goes out to the engine, whose start check refuses it. A migration of a disabled region leaves
+// that region's bases and shares writable.
 static void test_budget_at_write() {
   const unsigned wide = 6, narrow = 7, entry = 9;
   const uint32_t saved_region = read_ok(HBC_MIG_REGION);
@@ -1828,6 +1868,7 @@ int main(int argc, char **argv) {
   run_test("unmapped", test_unmapped);
   run_test("tables", [&] { test_tables(rng); });
   run_test("extent_fence", test_fence);
+  run_test("owner_port", test_owner_port);
   run_test("region_fence", test_region_fence);
   run_test("regions", test_regions);
   run_test("region_stacks", test_region_stacks);

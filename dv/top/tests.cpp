@@ -717,6 +717,14 @@ void test_registers(TopBench& tb, TestResult& result) {
   tb.apb_write(0x3000 + 4 * (kDevGranules - 1), 0x80000000u | uint32_t(kNumPorts - 1));
   tb.apb_read(0x3000 + 4 * (kDevGranules - 1));
   tb.apb_read(0x3000);
+  // every port number with the reserved bits set, valid and not, so the small build refuses 2 and 3
+  for (uint32_t port = 0; port < 4; port++) {
+    for (uint32_t valid : {0x80000000u, 0u}) {
+      tb.apb_write(0x3000 + 4 * (kDevGranules - 2), 0x80000000u | ((port + 1) % uint32_t(kNumPorts)));
+      tb.apb_write(0x3000 + 4 * (kDevGranules - 2), valid | 0x7FFFFFFCu | port);
+      tb.apb_read(0x3000 + 4 * (kDevGranules - 2));
+    }
+  }
 
   // region rules, on region 6
   const uint32_t block = 0x1000 + 0x20 * 6;

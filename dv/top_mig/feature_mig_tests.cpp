@@ -450,11 +450,88 @@ void test_first_line_hammer(TopBench& tb, std::vector<std::string>& notes) {
                   ", " + text(total[2]) + ", migrations of" + spans + " cycles");
 }
 
+// START CHECK AGAINST THE BUDGET
+// Software writes STAGING while MIG_REGION names region 1, whose budget is 128, and then sets
+// MIG_REGION to region 0, whose budget is 96. The entry at slot 110 is past region 0's budget, so
+// the start is refused with code 3 and no line moves. With the entry below the budget the start is
+// taken. In the large build region 0 then keeps entries past a budget lowered while it was
+// disabled, and a rebalancer start that leaves them where they are is taken.
+void test_start_past_budget(TopBench& tb, std::vector<std::string>& notes) {
+  tb.power_up();
+  const int budget = 96;
+  MigSetup setup = mig_setup(tb, 10, true, std::vector<int>(kNumStacks, budget));
+  tb.program(setup.layout);
+  prefill_region(tb, setup, 1300);
+  for (int s = 0; s < kNumStacks; s++) tb.apb_write(0x100C + 0x20 + 8 * uint32_t(s), uint32_t(kSlotsPerStack));
+
+  std::vector<TlmEntry> staging(tb.tlm.regs.cfg.table[0], tb.tlm.regs.cfg.table[0] + kTableEntries);
+  staging[5] = {0, 110};
+  load_staging(tb, 1, staging, true);
+  tb.apb_write(kRegMigRegion, 0);
+  tb.apb_sync();
+  MigRun refused;
+  start_migration(tb, refused, false);
+  check_start_refused(tb, refused, 3);
+  read_back_region(tb, setup);
+
+  tb.apb_write(staging_addr(5), entry_word({0, budget - 1}));
+  tb.apb_sync();
+  MigRun run;
+  start_migration(tb, run);
+  wait_migration(tb, run, 100000);
+  check_migration_done(tb, run, setup);
+  read_back_region(tb, setup);
+
+  if (kNumStacks > 1 && tb.ok()) {
+    // stack 0 keeps slots 0 to 31 under a budget of 16
+    tb.apb_write(region_cfg_addr(0), uint32_t(setup.size_log2) << 8);
+    tb.apb_write(0x100C, 16u | (uint32_t(setup.layout.regions[0].home[0]) << 8));
+    tb.apb_write(region_cfg_addr(0), 1u | (uint32_t(setup.size_log2) << 8));
+    const int step = 4, interval = 512;
+    tb.apb_write(kRegRebalCtrl, uint32_t(step) | (16u << 8));
+    tb.apb_write(kRegRebalInterval, uint32_t(interval));
+    tb.apb_write(kRegIntStatus, 0xF);
+    tb.apb_sync();
+    const std::vector<TlmEntry> before(tb.tlm.regs.cfg.table[0], tb.tlm.regs.cfg.table[0] + kTableEntries);
+    const std::vector<TlmEntry> expected = move_to_free(before, 0, 1, step, budget);
+    tb.temp[0].set(230);
+    tb.temp[1].set(100);
+    tb.run(20);
+    tb.apb_write(kRegCtrl, 3);
+    tb.apb_sync();
+
+    // one visit moves four entries of stack 0 to stack 1 and leaves slots 16 to 31 of stack 0
+    bool moved = false;
+    const uint64_t begin = tb.cycle;
+    while (!moved && tb.ok() && tb.cycle - begin < 20 * uint64_t(interval)) {
+      tb.run(uint64_t(interval) / 2);
+      if (raw_read(tb, kRegMigStatus) & 1) continue;
+      moved = same_table(read_table(tb, 0), expected);
+    }
+    tb.apb_write(kRegCtrl, 1);
+    tb.apb_sync();
+    tb.temp[0].set(100);
+    if (!moved) tb.fail("the rebalancer's start with unmoved entries past the budget did not move the table");
+    const uint32_t status = raw_read(tb, kRegIntStatus);
+    if (status & 4) tb.fail("INT_STATUS[2] set, so a rebalancer start was refused");
+    const uint32_t result = (raw_read(tb, kRegMigStatus) >> 1) & 3;
+    if (result != 0) tb.fail("MIG_STATUS[2:1] = " + text(result) + " after the rebalancer's visit");
+    tb.run(2 * uint64_t(interval));
+    if (!same_table(read_table(tb, 0), expected)) tb.fail("the table moved again with automatic mode off");
+    for (int i = 0; i < kTableEntries; i++) tb.tlm.regs.cfg.table[0][i] = expected[size_t(i)];
+    read_back_region(tb, setup);
+  }
+  tb.check_counters();
+  notes.push_back("code 3 after MIG_REGION moved, then a start below the budget" +
+                  std::string(kNumStacks > 1 ? ", then a rebalancer start with 16 entries past the budget" : ""));
+}
+
 const ExtraTestRegistration registrations[] = {
     ExtraTest{"status_walk", test_status_walk, 3, false},
     ExtraTest{"auto_no_slot", test_auto_no_slot, 1, false},
     ExtraTest{"write_twice", test_write_twice, 3, false},
     ExtraTest{"first_line_hammer", test_first_line_hammer, 3, false},
+    ExtraTest{"start_past_budget", test_start_past_budget, 3, false},
 };
 
 }  // namespace

@@ -219,6 +219,11 @@ void start_migration(TopBench& tb, MigRun& run, bool expect_start) {
   run.region = cfg.mig_region;
   run.staging.assign(cfg.staging, cfg.staging + kTableEntries);
   run.moving = moving_buckets(cfg, run.region, run.staging);
+  run.result = tb.tlm.regs.start_result();
+  if (expect_start != (run.result == 0)) {
+    tb.fail("the register model gives start result " + std::to_string(run.result) + " where the test expects " +
+            (expect_start ? "an accepted start" : "a refusal"));
+  }
   tb.apb_write(kRegIntStatus, 0xF);
   tb.apb_sync();
   run.lines_before = raw_read(tb, kRegMigLines);
@@ -266,6 +271,10 @@ void check_migration_done(TopBench& tb, const MigRun& run, const MigSetup& setup
 }
 
 void check_start_refused(TopBench& tb, const MigRun& run, int code) {
+  if (code != run.result) {
+    tb.fail("the test expects result " + std::to_string(code) + " where the register model gives " +
+            std::to_string(run.result));
+  }
   // The start check reads the staging table one entry per cycle, so busy stays set while it runs
   // even for a start that is refused. The result is read once busy has cleared.
   const uint64_t start = tb.cycle;

@@ -101,6 +101,7 @@ struct MigRun {
   uint64_t start_cycle = 0;  // access phase of the MIG_CTRL write
   uint64_t done_cycle = 0;   // first MIG_STATUS read with busy clear
   uint32_t lines_before = 0;
+  int result = 0;  // start check result the register model gives
   std::vector<TlmEntry> staging;
 };
 
@@ -108,6 +109,7 @@ int moving_buckets(const TlmConfig& cfg, int region, const std::vector<TlmEntry>
 // Writes MIG_REGION and the STAGING entries that differ from the register model's copy.
 void load_staging(TopBench& tb, int region, const std::vector<TlmEntry>& staging, bool every_entry = false);
 // Clears INT_STATUS, writes MIG_CTRL and marks the register model busy when a start is expected.
+// The test's expectation must agree with the register model's start check.
 void start_migration(TopBench& tb, MigRun& run, bool expect_start = true);
 // Polls MIG_STATUS until busy clears, then applies the swap to the register model.
 bool wait_migration(TopBench& tb, MigRun& run, uint64_t limit, uint64_t poll_gap = 16);

@@ -12,6 +12,7 @@ module hbc_migrate_cov
     input logic                                                mig_busy,
     input logic                                                mig_swap,
     input logic                                                evt_mig_refused,
+    input logic              [            1:0]                 mig_err_code,
     input logic              [   REGION_W-1:0]                 region_q,
     input logic                                                fence_busy_q,
     input logic              [ EPOCH_SRCS-1:0]                 old_epoch_busy,
@@ -51,6 +52,8 @@ module hbc_migrate_cov
   cover property (@(posedge clk) disable iff (!rst_n) mig_swap && ((slots_used + COUNT_W'(1)) >= slots_budget));
   cov_migration_refused :
   cover property (@(posedge clk) disable iff (!rst_n) evt_mig_refused);
+  cov_refused_past_budget :
+  cover property (@(posedge clk) disable iff (!rst_n) evt_mig_refused && (mig_err_code == 2'd3));
 
 endmodule
 

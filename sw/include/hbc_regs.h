@@ -182,7 +182,10 @@
 
 /* MIGRATION
  * MIG_CTRL and MIG_REGION writes are refused while a migration runs or in
- * automatic mode. */
+ * automatic mode. A refused start reports the lowest error code that holds
+ * for any staging entry. The budget of code 3 is MIG_REGION's as it stands
+ * when the start is taken, and only entries that differ from the current
+ * table are held to it. */
 #define HBC_MIG_CTRL                0x300u
 #define HBC_MIG_CTRL_START_SHIFT    0u
 #define HBC_MIG_CTRL_START_MASK     0x00000001u
@@ -199,6 +202,7 @@
 #define HBC_MIG_ERROR_NONE          0u
 #define HBC_MIG_ERROR_SHARED_SLOT   1u
 #define HBC_MIG_ERROR_SLOT_IN_USE   2u
+#define HBC_MIG_ERROR_PAST_BUDGET   3u
 
 #define HBC_MIG_PTR                 0x308u
 #define HBC_MIG_PTR_SHIFT           0u
@@ -289,9 +293,10 @@
  * An EXTENT or OWNER write completes only once every line that left a host
  * port's ingress before it has reached its PC queue, so PREADY can be low for
  * some cycles. Lines that leave later are checked against the new value and
- * are revoked with DECERR if their port no longer owns the granule. OWNER
- * keeps only the low HBC_PORT_W bits of the port, so in the small build a
- * write naming port 2 or 3 gives the granule to port 0 or 1. */
+ * are revoked with DECERR if their port no longer owns the granule. An OWNER
+ * write whose bits [1:0] name a port at or above HBC_NUM_PORTS is refused and
+ * leaves the entry as it was, also when bit 31 is clear. It still waits for
+ * the lines in flight before it completes. */
 #define HBC_EXTENT(p, g)            (0x2000u + 0x100u * (p) + 4u * (g))
 #define HBC_EXTENT_GRANULE_SHIFT    0u
 #define HBC_EXTENT_GRANULE_MASK     ((1u << HBC_DEV_GRAN_W) - 1u)
@@ -310,8 +315,8 @@
  * TABLE and STAGING entries share one layout. A TABLE write is refused while
  * its region is enabled. A STAGING write is refused while a migration runs or
  * in automatic mode, and checks the budget of the region in MIG_REGION. The
- * budget is checked only by the entry's own write, never again at the start
- * or the enable. */
+ * start check holds every staging entry that moves to that budget again. A
+ * TABLE entry is checked only by its own write, never again at the enable. */
 #define HBC_TABLE(r, i)             (0x4000u + 0x100u * (r) + 4u * (i))
 #define HBC_STAGING(i)              (0x4800u + 4u * (i))
 #define HBC_ENTRY_SLOT_SHIFT        0u

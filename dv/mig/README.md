@@ -27,6 +27,10 @@ Expected values come from these models and the choice rule, never from the desig
 | refuse_shared_slot | two staging entries on one slot, code 1 |
 | refuse_target_in_use | a swap of two buckets, code 2 |
 | refuse_both | both faults, code 1 |
+| refuse_past_budget | a moving entry at and past MIG_REGION's budget of 90 while every other region has 128, code 3, then one slot below it, accepted. In the large build each stack in turn gets a budget of 40 and an entry moved there is refused while one moved to the other stack is taken |
+| budget_latched | a disabled MIG_REGION with entry 63 moved to slot 80, its budget lowered from 100 to 64 (accepted) or raised from 64 to 100 (code 3) in one of six cycles of the check |
+| unmoved_past_budget | two current entries at slots 100 and 127 past a budget of 90 that the staging table keeps, and two buckets moved below it, accepted |
+| refuse_order | codes 1, 2 and 3 on different entries in each order of two, the lowest code |
 | nothing_moves | staging equals current, swap with no copies two edges after the check and the end two edges later |
 | region_disabled | disabled region, swap with no copies at the same edges |
 | reset_mid_check | reset during the start check |
@@ -35,9 +39,9 @@ Expected values come from these models and the choice rule, never from the desig
 | one_stack_high_slots | a region wholly on stack 0 with budget 128, ten buckets moving to free slots, most of them in 64..127, two of them equal to slots in use in their low six bits |
 | one_stack_refusals | the same tables, code 2 for a target of 127 in use, code 1 for two entries on slot 90, then an accepted start |
 
-The refusal tests, nothing_moves, region_disabled, back_to_back and one_stack_refusals step through the start check edge by edge. Busy, the result code and a refusal must change exactly at the 66th edge after the cycle of the start, and MIG_STATUS[13:8] and MIG_PTR must hold until then. After every migration the walk fields must show the last moving bucket and its line count.
+The refusal tests, the budget tests, nothing_moves, region_disabled, back_to_back and one_stack_refusals step through the start check edge by edge. The budget tests take the expected result from a model of the check in the bench, which gives the lowest code that holds for any entry with the budgets of the start cycle, and fail if a case does not give the code it was built for. Busy, the result code and a refusal must change exactly at the 66th edge after the cycle of the start, and MIG_STATUS[13:8] and MIG_PTR must hold until then. After every migration the walk fields must show the last moving bucket and its line count.
 
-Every test runs in both builds. Staging targets are drawn at random from the slots below the budget that neither table uses, so in the small build, whose current table fills slots 0..63 of its only stack, every moving bucket lands in 64..127. The engine itself does not see the budget, which the register block enforces on TABLE and STAGING writes.
+Every test runs in both builds. Staging targets are drawn at random from the slots below the budget that neither table uses, so in the small build, whose current table fills slots 0..63 of its only stack, every moving bucket lands in 64..127. The engine reads only MIG_REGION's budgets, which the bench drives per stack (128 unless a test sets them), and the other regions have budget 0 unless a test sets them.
 
 ## Address map around a swap or a start
 

@@ -51,6 +51,7 @@ run ends with `N passed, N failed`. Names carry the prefix `top_mig_` in the lar
 | auto_no_slot | large | CTRL[1] set with stack 0 hot, region 0 with no free slot on stack 1 and region 1 with eight | region 1 reaches the table of two rebalancer steps, region 0 unchanged, INT_STATUS[3] and irq, CNT_MIG_LINES |
 | write_twice | both | every line of 8 moving buckets (4 in the small build) written twice across the migration, bytes 0 to 39 and then 24 to 63, the second after the first one's B | read-back of the whole region |
 | first_line_hammer | both | three migrations that each move bucket 0, its neighbours 1 and 2 (and 3 in the large build) and one more. Port 0 keeps line 0 busy from 300 to 800 cycles before each start until 300 to 600 cycles after its end, with full and partial writes, narrow, WRAP and FIXED bursts, INCR and WRAP bursts over lines 0 to 7 with IDs 0 to 3, and reads | at least 10 write handshakes to line 0 before, during and after each migration, every read against the model, read-back of lines 0 to 7 and the moving buckets after each round and of the region at the end, the migration properties on line 0 |
+| start_past_budget | both | STAGING written while MIG_REGION names region 1 (budget 128) with entry 5 at slot 110, then MIG_REGION set to region 0 (budget 96) and MIG_CTRL written, then entry 5 at slot 95. In the large build region 0 is then disabled, its stack 0 budget lowered to 16 and the region enabled, and the rebalancer runs one visit with stack 0 hot | code 3, INT_STATUS[2], the tables and the region read back unchanged, the second start taken and the region read back, the start result against the register model's start check, and in the large build the table of one rebalancer step with INT_STATUS[2] clear and MIG_STATUS[2:1] = 0 |
 | router_hot_mig | both | region 0 of 2048 lines moves 4 buckets (3 in the large build) at MIG_RATE 128 while port 1 (and port 2) hold the PC of the first bucket's old location full and port 0 runs random traffic on the region | MIG_STATUS, INT_STATUS[1], CNT_MIG_LINES, TABLE and STAGING, read-back of the region, copies on the hot PC |
 | end_edges | both | one bucket of a 1024-line region moves at MIG_RATE 1023, replayed from the same seed in new benches that differ only in their register accesses near the end, on an enabled and on a disabled MIG_REGION | TABLE, MIG_STATUS and INT_STATUS read back to back with both parities give the swap edge w, the busy clear at w + 2 and bit 1 at w + 3; STAGING, MIG_REGION, MIG_CTRL, REGION_CFG and TABLE writes ending at every edge from w - 1 to w + 4 are refused up to w + 2 and taken after; the column commands of every run must match |
 | router_mig_read_pass | both | region 0 of 4096 lines starts 15 lines into a 16-line column group, so offset 0 of a bucket is alone on its PC. 4 buckets whose offset 0 is on one PC move at MIG_RATE 128 while port 1 holds that PC full with writes to one bank, one in flight at a time, with tWR at 40. Host traffic keeps off the moving buckets, their old PCs and the hot lane. The small build has a budget of 128 and no dummies | a copy read to another PC issued while the hot PC holds only hot writes and the offset 0 copy read is not queued, in at least half of the buckets, that copy read queued by the second entry the PC frees after it, every copy read after that of the line four below it, MIG_STATUS, INT_STATUS[1], CNT_MIG_LINES, TABLE and STAGING, read-back of the region |
