@@ -390,7 +390,14 @@ releases the holds on them. When the last bucket is done the staging table becom
 in one cycle. A token bucket caps the copy rate.
 
 The start check reads the 64 staging entries one per cycle against bitmaps of the slots in use on
-each stack, so it takes about 70 cycles. A region has up to 128 slots on each stack. A region that
+each stack, so it takes about 70 cycles. Each entry that differs from its current entry is also
+compared with MIG_REGION's budget on its stack. The engine takes both budgets from
+``cfg_region_stack`` in the cycle of the start and holds them through the check, because a disabled
+MIG_REGION still takes REGION_SHARE writes while the check runs. An unmoved entry is not compared,
+so a table that keeps entries past a budget lowered while its region was disabled does not stall
+the rebalancer, whose moved entries always lie below the budget. The three conditions are kept as
+flags over the whole table, and the lowest code among those set is reported, so the result does not
+depend on the order of the entries. A region has up to 128 slots on each stack. A region that
 lives wholly on one stack uses 64 of them, so its budget must exceed 64 for it to migrate within
 that stack, which is the only kind of migration the small build has.
 
@@ -429,8 +436,8 @@ can be laid out as a unit of its own.
    * - hbc_regs_decode
      - address decode of the setup phase
    * - hbc_regs_apb
-     - APB phases, the decode registered for the access phase, write refusal, PREADY, PSLVERR and
-       the read data register
+     - APB phases, the decode registered for the access phase, write refusal, PREADY, PSLVERR, the
+       read data register and the port check of an OWNER write
    * - hbc_regs_control
      - control, timing, refresh, scheduler, thermal, rebalancer and interrupt registers, migration
        control, and the status and counter reads, with the error log (hbc_regs_errors) and the event
@@ -446,9 +453,19 @@ can be laid out as a unit of its own.
 
 Every sub-block that holds registers also holds their slice of the read mux and returns zero for
 any other select. The APB block ORs the four slices into the read data register in the setup phase.
-A check on the write data is made in the setup phase by the sub-block that holds the register and
-is registered there. The APB block combines it with the state of the access phase when it decides
-whether to refuse the write.
+A check on the write data is made in the setup phase and registered, so that the access phase
+decides from flops. The check is made by the sub-block that holds the register, with one exception.
+The port of an OWNER write is checked against the build's port count in hbc_regs_apb, which takes
+PWDATA for it alone. That check needs only PWDATA[1:0] and a build constant, and nothing that
+hbc_regs_isolation holds. Placed in the APB block and registered in the setup phase, it keeps the
+timing of the rule and leaves hbc_regs_isolation unchanged, whose last layout took 48 minutes
+against 5 for the APB block (``doc/layout.rst``). The APB block combines every registered check
+with the state of the access phase when it decides whether to refuse the write.
+
+A refused OWNER write is fenced like one that is taken. hbc_regs_isolation raises the hold for
+every OWNER write in its setup phase, PREADY stays low while lines are in flight, and the write then
+completes with PSLVERR. Only the write enable of the owner table, which requires an accepted write,
+tells the two apart.
 
 Budgets
 -------

@@ -15,7 +15,9 @@ write wait, which was listed as a known issue, through a concrete case on the RT
 fixed after it. Row 39 comes from an analysis of the read tracker's R pick, made with the RTL and
 the tracker bench at hand. Rows 40 to 43 come from a review of the plans of rows 38 and 39 by a
 reviewer who had the requirements, the plan, the specification and the two changes to them, and no
-RTL. The last column names the
+RTL. Rows 44 to 49 come from a review of the plan for the OWNER port check and the budget in the
+migration start check, by a reviewer who had the specification, the architecture and the port
+bindings of the engine's testbench and proof harness, and no RTL. The last column names the
 test or run that covers the finding. Test names are those printed by ``make test`` unless a make target is named.
 
 .. list-table::
@@ -259,3 +261,33 @@ against the RTL of that time. The last column names what covers it now.
      - low
      - The specification's bounded case now also needs a free line in the write pool of each write line's lane, and its list of what the fence waits for names the pool.
      - fence_loaded (the bounded case with idle PCs and free pools). The case with a full pool is not run
+   * - 44
+     - A disabled MIG_REGION has a budget of 100 on stack 0, and STAGING[63] moves to slot 80. MIG_CTRL is taken at edge e, and a REGION_SHARE write that lowers the budget to 64 ends at e + 2. The plan compared each entry with the budget of the cycle in which it was read and held that the budget could not change while busy, but a disabled region's REGION_SHARE stays writable. Entry 63 saw 64 and the start was refused with code 3, while the same write at e + 67 let the swap install slot 80, and a write at e + 64 to e + 66 gave a result that the specification could not predict.
+     - medium
+     - The engine takes MIG_REGION's budgets on both stacks in the cycle of the start and compares every moving entry with them. The specification says that the check uses the budgets as they stand after edge e (s - 1 for the rebalancer), so a later REGION_SHARE write does not change its result. Mapped alone in the large build (``syn/synth_unit.sh``), the engine grew from 18,160 to 18,805 cells, and its worst setup slack at the slow corner went from +1,283.2 to +1,315.0 ps, starting at the MIG_RATE input both times.
+     - budget_latched (``dv/mig``, both builds), the budget lowered from 100 to 64 and raised from 64 to 100 in six cycles of the check, from the cycle after the start to the 66th. A copy of the engine that compared with the live budget failed it in both builds
+   * - 45
+     - Large build. Region 0 is disabled with its TABLE at stack 0 slots 0 to 63 under a budget of 100, its REGION_SHARE is lowered to 32, and it is enabled. With stack 0 hot the rebalancer moves entries 0 to 3 and writes entries 4 to 63 as they stand. A check of every entry against the budget refused the start with code 3 at s + 66, and every later visit made the same choice and was refused again, where the plan said that the rebalancer never sees code 3.
+     - medium
+     - Only an entry that differs from the current entry of the same index is compared with the budget, as code 2 treats entries. These are the buckets that move. The rebalancer's moved entries lie below the target's budget, which cannot change while the region is enabled, so its starts are never refused with code 3, which the specification now states.
+     - unmoved_past_budget (``dv/mig``, both builds), which a copy that compared every entry failed in both builds, and start_past_budget (``dv/top_mig``, large build), a rebalancer start taken with 16 entries of stack 0 past a budget of 16
+   * - 46
+     - STAGING[0] moves to slot 100 past a budget of 64, written under another MIG_REGION, and STAGING[40] and STAGING[41] share a slot. The plan said that the lowest code wins, but the specification did not rank the codes, and refuse_both raised codes 1 and 2 on one entry, so an engine that kept the first failure it found (code 3 here) passed every listed test.
+     - low
+     - The specification says that MIG_STATUS[2:1] gives the lowest code whose condition holds for any entry. The engine keeps one flag per condition over the whole table and reports the lowest flag set, which it already did for codes 1 and 2.
+     - refuse_order (``dv/mig``, both builds), codes 1, 2 and 3 on different entries in each order of two. A copy of the engine that kept the code of the first failing entry failed it in both builds
+   * - 47
+     - The plan gave the engine a new budget input wired through hbc_regs and hbc_top. The engine bench, which builds hbc_migrate alone, would leave it at 0 or at a value drawn from the seed, so every start would be refused with code 3, and the formal harness would leave it free, so its two-entry opening could fail. It duplicates ``cfg_region_stack``, which the engine already takes.
+     - low
+     - No new port. The engine reads the budgets of ``cfg_region_stack[cfg_mig_region]``, which the bench and the harness already drive (the harness with budget 65), and hbc_regs and hbc_top are unchanged by this part. The bench predicts code 3 from the budgets it drives.
+     - every ``dv/mig`` test, and the four migration tasks of ``make formal`` run on their own with SymbiYosys
+   * - 48
+     - Small build, port 0 with a line in flight, and OWNER[d] = 0x8000_0002. The plan checked the port in hbc_regs_apb from the PWDATA of the access phase, which adds a path from PWDATA to PSLVERR and to the owner write enable and departs from the architecture's rule that data checks are made and registered in the setup phase. It did not say whether PREADY is held for a refused OWNER write.
+     - low
+     - The check is made in the setup phase and registered, as the rule asks, but stays in hbc_regs_apb rather than in hbc_regs_isolation as the review proposed. It needs only PWDATA[1:0] and the port count, so the isolation sub-block and its layout record stay as they are, and the architecture states this one exception. A refused OWNER write keeps the isolation hold, so PREADY is low while lines are in flight, and the specification now says so.
+     - owner_port (``dv/regs``, both builds, with 0 to 2 cycles of lines in flight), which a copy that dropped the hold of a refused write failed in the small build, and field_bits
+   * - 49
+     - The register map, Refused writes, the C header, field_bits, the test plan row of budget_at_write and the known issues still described a small-build OWNER write naming port 2 or 3 as taken, and the budget as checked only by the entry's write.
+     - low
+     - Updated with the change. field_bits now expects PSLVERR and an unchanged entry for ports 2 and 3 in the small build, with bit 31 set and clear. The header has HBC_MIG_ERROR_PAST_BUDGET, and the known issues keep the TABLE entry that is checked only at its write and the refused write that clears valid.
+     - field_bits and header (``dv/regs``, both builds). field_bits failed in the small build on the RTL before the change, and header on a copy of the header with code 3 given as 2. Also registers (``dv/top``), whose register model refuses the same OWNER writes

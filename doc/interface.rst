@@ -419,7 +419,7 @@ device granules that the build lacks are unmapped.
    * - 0x304
      - MIG_STATUS
      - RO
-     - [0] busy (0), [2:1] result of the last start check (0 accepted, 1 two staging entries share a slot, 2 a target slot is in use in the current table) (0), [13:8] current bucket (0), as in Migration
+     - [0] busy (0), [2:1] result of the last start check (0 accepted, 1 two staging entries share a slot, 2 a target slot is in use in the current table, 3 a target slot is not below MIG_REGION's budget on its stack) (0), [13:8] current bucket (0), as in Migration
    * - 0x308
      - MIG_PTR
      - RO
@@ -503,7 +503,7 @@ device granules that the build lacks are unmapped.
    * - 0x3000 + 4d
      - OWNER[d]
      - RW
-     - [1:0] in the large build and [0] in the small, owning port, [31] valid (0)
+     - [1:0] in the large build and [0] in the small, owning port, [31] valid (0). A write whose bits [1:0] name a port the build lacks is refused
    * - 0x4000 + 0x100r + 4i
      - TABLE[r][i]
      - RW
@@ -514,13 +514,13 @@ device granules that the build lacks are unmapped.
      - [6:0] slot, [8] stack (0)
 
 Bits outside the fields of this table read 0, and writes ignore them, so no write is refused for
-what it holds there. A field that is narrower in one build takes the low bits of the write data at
-its position there. In the small build an OWNER write therefore keeps bit 0 of the port alone, and a
-write that names port 2 or 3 gives the granule to port 0 or 1, which is listed in
-``doc/known_issues.rst``. Software must write only ports that the build has. In the small build
-THERM_STATUS bit 1 and [23:16] read 0, and a TABLE or STAGING write with bit 8 set is refused,
-because stack 1 does not exist. REGION_CFG of a disabled region takes and reads back any size from
-0 to 31, because the size range is checked only by a write that enables the region.
+what it holds there, with one exception. An OWNER write is refused when its bits [1:0] are not below
+the build's port count, so in the small build a write that names port 2 or 3 is refused although bit
+1 lies outside the field there. A field that is narrower in one build takes the low bits of the
+write data at its position there. In the small build THERM_STATUS bit 1 and [23:16] read 0, and a
+TABLE or STAGING write with bit 8 set is refused, because stack 1 does not exist. REGION_CFG of a
+disabled region takes and reads back any size from 0 to 31, because the size range is checked only
+by a write that enables the region.
 
 Counters are 32 bits wide, reset to 0 and wrap. Every event is counted, and the events of several
 ports or PCs in one cycle are added together. A REFpb or REFab registered at edge n is counted at
@@ -556,17 +556,22 @@ Refused writes
   or if REGION_BASE is not aligned to the size.
 * A write whose access phase is extended is checked in its last access cycle, the one with PREADY
   high.
+* OWNER writes are refused if bits [1:0] name a port at or above the port count (port 2 or 3 in the
+  small build), whether bit 31 is set or clear. The entry keeps its value, so a refused write that
+  clears bit 31 leaves the granule with its owner. Such a write is fenced like an accepted one (see
+  Extent and owner writes).
 * TABLE writes are refused while the region is enabled, while it is MIG_REGION and a migration runs
   (its table is replaced at the swap), if the stack does not exist, or if the slot is not below the
   region's slot budget on that stack.
 * STAGING writes are refused while a migration runs, in automatic mode, if the stack does not exist,
-  or if the slot is not below MIG_REGION's budget on that stack. The budget is checked only by the
-  write itself. A later MIG_REGION write, or a REGION_SHARE write that lowers the budget of a
-  disabled MIG_REGION, leaves the entries as they are, and neither the start check nor a REGION_CFG
-  write that enables the region checks them again. The same holds for TABLE entries when
-  REGION_SHARE of their disabled region is lowered. Software must keep every entry below its
-  region's budget, because an entry past it places the bucket in slots that another region may use.
-  This is listed in ``doc/known_issues.rst``.
+  or if the slot is not below MIG_REGION's budget on that stack. A later MIG_REGION write, or a
+  REGION_SHARE write that lowers the budget of a disabled MIG_REGION, leaves the entries as they
+  are, and the start check compares every entry that moves with the budget again (see Migration).
+* A TABLE entry is checked against the budget only by its own write. A REGION_SHARE write that
+  lowers the budget of its disabled region leaves the entry as it is, and a REGION_CFG write that
+  enables the region does not check it. Software must keep every TABLE entry below its region's
+  budget, because an entry past it places the bucket in slots that another region may use. This is
+  listed in ``doc/known_issues.rst``.
 * MIG_CTRL and MIG_REGION writes are refused while a migration runs or in automatic mode.
 
 Extent and owner writes
@@ -582,6 +587,10 @@ to its PC queue or completes in the address map as a line outside every region.
   ingress in the setup phase are in flight in the first access cycle, so they are waited for.
 * The new value takes effect at the edge that ends the access phase, when PREADY is high. Every line
   that leaves an ingress after that edge is checked against it.
+
+An OWNER write that is refused for its port (see Refused writes) is fenced in the same way. PREADY
+is low in every access cycle in which a line is in flight, and the write then completes with
+PSLVERR and leaves the entry as it was.
 
 A REGION_CFG write with enable clear to a region that is enabled in the write's setup cycle is a
 fence of the same kind, with the same hold and the same PREADY rule. The region stays enabled until
@@ -718,7 +727,7 @@ enable it. The slot budget is the capacity reserved for the region on a stack, i
 regions must not overlap, and two entries of one region's table must not name the same slot on one
 stack either. The block checks neither for TABLE writes. The lines of such slots share DRAM
 locations, so the results are undefined. A migration's start check refuses a staging table whose
-entries share a slot (see Migration).
+entries share a slot or whose moving entries lie past the budget (see Migration).
 
 A REGION_CFG write that disables a region is fenced (see Extent and owner writes), so software can
 write the disabled region's REGION_BASE, size, REGION_STACK_BASE, REGION_SHARE and TABLE entries as
@@ -728,13 +737,17 @@ Migration
 ---------
 
 A migration moves one region's buckets from the current table to the staging table while hosts keep
-using the region. Software writes MIG_REGION, then the 64 STAGING entries, then MIG_CTRL. In automatic
-mode the rebalancer does the same on its own. The start is refused, with MIG_STATUS[2:1] set and
-INT_STATUS bit 2, if two staging entries share a slot on one stack, or if a bucket that moves targets
-a slot that any entry of the current table uses. A swap of two buckets therefore takes two migrations
-through a free slot. The 64 entries of a region that lives wholly on one stack fill 64 slots there, so
-its budget on that stack must be above 64 for any bucket to move. In the small build, which has one
-stack, every migration moves buckets between slots of that stack in this way.
+using the region. Software writes MIG_REGION, then the 64 STAGING entries, then MIG_CTRL. In
+automatic mode the rebalancer does the same on its own. A bucket moves when its staging entry
+differs from its current entry. The start is refused, with MIG_STATUS[2:1] set and INT_STATUS bit 2,
+if two staging entries share a slot on one stack (code 1), if a bucket that moves targets a slot
+that any entry of the current table uses (code 2), or if a bucket that moves targets a slot that is
+not below MIG_REGION's budget on the target's stack (code 3). Where several of these hold, on one
+entry or on different ones, MIG_STATUS[2:1] gives the lowest of their codes. A swap of two buckets
+therefore takes two migrations through a free slot. The 64 entries of a region that lives wholly on
+one stack fill 64 slots there, so its budget on that stack must be above 64 for any bucket to move.
+In the small build, which has one stack, every migration moves buckets between slots of that stack
+in this way.
 
 MIG_STATUS busy reads 1 from the cycle after an accepted MIG_CTRL write, and STAGING, MIG_REGION and
 MIG_CTRL writes are refused from then on. In automatic mode the migration runs, and MIG_STATUS busy
@@ -753,10 +766,15 @@ keeps busy set. Where no bucket moves, because the staging table equals the curr
 MIG_REGION is disabled, the swap follows at edge e + 69 (s + 68), so busy clears at e + 71
 (s + 70).
 
-The check compares the staging table only with the current table of MIG_REGION, so it passes a
-disabled region as well. No bucket of a disabled region moves and no line is copied, and the swap
-still makes the staging table the region's current table. The region's REGION_BASE,
-REGION_STACK_BASE and REGION_SHARE stay writable during such a migration, and no copy reads them.
+The check compares the staging table with the current table and the budgets of MIG_REGION only,
+and it is made for a disabled region as well. It takes the budgets as they stand after edge e
+(after edge s - 1 for the rebalancer's start). Entries that the staging table keeps from the
+current table are not compared with the budget, so a current table with entries past a budget
+lowered while the region was disabled can still be the base of a migration. No bucket of a disabled
+region moves and no line is copied, and the swap still makes the staging table the region's current
+table. The region's REGION_BASE, REGION_STACK_BASE and REGION_SHARE stay writable during such a
+migration, and no copy reads them. A REGION_SHARE write in that time does not change the result of
+the check, and the swap can then install entries past the new budget.
 
 The refusals end with busy. A STAGING, MIG_REGION or MIG_CTRL write, and a TABLE or REGION_CFG write
 to MIG_REGION, is refused for the migration if its access phase ends at or before the edge at which
@@ -802,7 +820,9 @@ another is not, it moves up to REBAL_CTRL.step entries of the region from the ho
 coolest stack, lowest-indexed entries first, each to the lowest slot of the target's budget that the
 region does not use, and never takes the hot stack below the floor share. When no stack is hot it
 moves entries back toward each region's home shares in the same way. A region whose target has no
-free slot is left as it is and reported in INT_STATUS bit 3.
+free slot is left as it is and reported in INT_STATUS bit 3. The moved entries lie below the
+target's budget, which cannot change while the region is enabled, so a rebalancer start is never
+refused with code 3.
 
 Rebalancer visits
 ~~~~~~~~~~~~~~~~~

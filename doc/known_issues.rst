@@ -46,7 +46,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - Equivalent mutants are proved with the equivalence passes of Yosys and a SymbiYosys miter, not with eqy or mcy, which the requirements name.
      - eqy cut the register block into 8,549 partitions and needed about 36 minutes per proof on one core, so rows 33 and 34 could not be proved in CI with it. The passes that eqy itself builds on prove them in 64 to 95 s per build. Row 32 holds only in the block, so its miter assumes that every table entry's stack is below NUM_STACKS, which bound checker assertions check in simulation only (with PWDATA held from the setup to the access phase, as APB requires and ``a_pwdata_after_setup`` checks). The miter's lemmas name the map's stage registers, so a rename in the RTL breaks it until it is updated.
    * - Not every unit has a finished layout on the current RTL, so ``make pnr-report`` fails and release 1.0 is not declared.
-     - ``make pnr-report`` reads the layout records in ``syn/pnr/records`` and fails every layout of ``syn/pnr/units.txt`` that has no record or whose record no longer matches the RTL. The refresh tick generator, the PC scheduler and the register decode, APB, control, regions and isolation sub-blocks have current records. Layouts made before records were kept stayed in the build folder of the machine that made them, which was not kept, so the ingress read and write paths, the rebalancer, the data lane, the address map's read pipeline, the migration engine and the register tables sub-block have figures in ``doc/layout.rst`` but no record, and are to be laid out again. Of these the ingress read path (R pick from the last winner) and the rebalancer (start check of review row 22) have changed since. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window and the urgent write rule (83,851 cells large) is to be laid out at the small build's 16 PCs (44,330 cells). A layout takes from a few minutes to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
+     - ``make pnr-report`` reads the layout records in ``syn/pnr/records`` and fails every layout of ``syn/pnr/units.txt`` that has no record or whose record no longer matches the RTL. The refresh tick generator, the PC scheduler and the register decode, control, regions and isolation sub-blocks have current records. The APB sub-block's record, laid out at commit 9fd714a, went stale with the port check of an OWNER write and is to be laid out again. Layouts made before records were kept stayed in the build folder of the machine that made them, which was not kept, so the ingress read and write paths, the rebalancer, the data lane, the address map's read pipeline, the migration engine and the register tables sub-block have figures in ``doc/layout.rst`` but no record, and are to be laid out again. Of these the ingress read path (R pick from the last winner), the rebalancer (start check of review row 22) and the migration engine (the budget in its start check) have changed since. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window and the urgent write rule (83,851 cells large) is to be laid out at the small build's 16 PCs (44,330 cells). A layout takes from a few minutes to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
    * - The gate-level run in Verilator is two-valued.
      - Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run.
    * - The migration map pipeline has no swap tail.
@@ -75,10 +75,10 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The formal harness moves one bucket, and with one moving bucket the map takes the new slot anyway. Only simulation catches this fault. Planted in a copy of the map for the buckets that move, it fails map_swap of the map testbench in both builds on the location of its requests, and 9 of the 17 top-level migration tests in the large build, 6 of the 13 in the small build and migration_live in the large build, each on reads that miss the model and on the map checker. It is not a row of the mutant table, so ``make mutants`` does not run it.
    * - The checkers of the primitives run in simulation only, and the synchronizer checkers see one clock.
      - No formal harness reads them, so the proofs of the scheduler, ingress and migration do not assert the age matrix order, the FIFO order or the RAM port rule. The benches drive the temperature inputs on the clock, so ``hbc_sync_chk`` checks only the latency and the reset value, and a code that comes out as a mix of old and new bits is left to the rebalancer's agreement filter.
-   * - In the small build an OWNER write that names port 2 or 3 gives the device granule to port 0 or 1.
-     - The port field is one bit wide there, and the register block keeps bit 0 of the write data and does not refuse the write. In a scratch run of the small build, OWNER[2] = 0x8000_0002 (port 2, which the build lacks) read back 0x8000_0000, and with EXTENT[0][5] naming device granule 2 a read by port 0 returned OKAY with the data that port 1 had written there, while port 1's own read of the line returned DECERR. Isolation would need the write refused, or the granule left with no owner so that port 0 gets DECERR. Software must name only ports that the build has. Refusing a port at or above the port count with PSLVERR is an RTL change that was not made while the RTL is frozen for the layouts. The interface specification (Register map) gives the behaviour, and field_bits of the register testbench checks it.
-   * - A STAGING or TABLE entry is checked against its region's budget only when it is written, so a migration can place a bucket in slots that another region uses.
-     - The budget of a STAGING write is that of the region MIG_REGION names at the time. A later MIG_REGION write, a lower REGION_SHARE of a disabled region, the start check and the enable look at the entries no more, and the migration engine and the address map never read a budget. In a scratch run of the small build, region 0 of port 0 and region 2 of port 1 had 64 slots each, the slots of region 2 starting right after those of region 0. STAGING was written with MIG_REGION naming region 1 (budget 128) and entry 5 at slot 100, and then MIG_REGION was set to 0 and MIG_CTRL written. Every write was taken, the start check passed, and bucket 5 of region 0 was copied onto slot 36 of region 2, so all 64 lines of that bucket of port 1 then read back port 0's data. A refusal would be expected at the start or at the MIG_REGION write. Software must keep every entry below its region's budget. Checking the entries again at the start and at the enable is an RTL change that was not made while the RTL is frozen. The interface specification (Refused writes) gives the rule, and budget_at_write of the register testbench checks that the entries stay as written.
+   * - An OWNER write that names a port the build lacks is refused also when it clears valid, so it does not revoke the granule.
+     - The register block refuses an OWNER write whose bits [1:0] are not below the port count, whatever bit 31 holds, so that a refused write changes nothing, as every refused write does. In the small build a write of 0x0000_0002 therefore completes with PSLVERR and leaves the granule with its owner, and software must revoke with a port that the build has and bit 31 clear. The write still waits for the lines in flight, like every OWNER write. The check sits in the APB sub-block and not in the isolation sub-block that holds OWNER, which the architecture (Register block) states as the one exception to its rule. field_bits and owner_port of the register testbench and registers of the top-level bench check it.
+   * - A TABLE entry is checked against its region's budget only when it is written, so a region can keep entries in slots that another region uses.
+     - A lower REGION_SHARE of a disabled region and the enable of the region look at the entries no more, and the address map never reads a budget. A migration's start check compares every staging entry that moves with MIG_REGION's budget as it stands at the start (code 3), so a STAGING entry written under another MIG_REGION, or past a budget lowered afterwards, is refused at the start. It does not compare the entries that the staging table keeps from the current table, so such a region can still migrate and keep them. A REGION_SHARE write to a disabled MIG_REGION during its migration also leaves the entries that the swap installs past the new budget. Software must keep every entry below its region's budget. Checking the TABLE entries at the enable is an RTL change that was not made. The interface specification (Refused writes, Migration) gives the rules, budget_at_write of the register testbench checks that the entries stay as written, and refuse_past_budget, budget_latched and unmoved_past_budget of the migration testbench check the start.
    * - The block does not check that the slots of a table are distinct or that regions do not overlap.
      - Two entries that name one slot, or two regions that share slots, make their lines share DRAM locations. The interface specification (Address mapping) gives the results as undefined, and only a migration's start check refuses a staging table whose entries share a slot.
    * - Timing writes with commands in flight are checked at the spacings the tests aim at.

@@ -413,7 +413,9 @@ layout finished, and ``make pnr-report`` lists the unit as missing until it is l
      - none
 
 The register decode, APB, control and regions sub-blocks were laid out again on the RTL of commit
-9fd714a, after the region disable fence, with the settings of ``syn/pnr/units.txt``. They took 4, 5,
+9fd714a, after the region disable fence, with the settings of ``syn/pnr/units.txt``. The APB
+sub-block has since taken PWDATA for the port check of an OWNER write, so ``make pnr-report``
+reports its record as stale, while the other three and the isolation sub-block stay current. They took 4, 5,
 25 and 42 minutes with 4 threads on a machine busy with test runs, and peaked at 1.1, 1.4, 3.4 and
 4.3 GB. The regions sub-block's detailed routing came down from 1,774 violations to none in six
 iterations. Its first run, on an earlier RTL at the pin settings above without the clock-pin keep-out,
@@ -502,7 +504,8 @@ its tables have the same size in both. Its sub-blocks are laid out as units of t
 (``make pnr UNIT=regs_tables`` and so on), and ``hbc_regs`` itself only wires them together. The
 figures below come from ``bash syn/synth_unit.sh <folder> <build> <module>``, which counts one
 tie cell per reset flop, where the layout flow uses one in all. Port bits include the clock and
-reset.
+reset. The APB row is for the RTL with the port check of an OWNER write, which added 5 cells in the
+large build, 10 in the small one and 32 port bits to each.
 
 .. list-table::
    :header-rows: 1
@@ -533,10 +536,10 @@ reset.
      - 757
      - 560
    * - ``hbc_regs_apb``
-     - 367
-     - 354
-     - 243
-     - 236
+     - 372
+     - 364
+     - 275
+     - 268
    * - ``hbc_regs_decode``
      - 146
      - 159

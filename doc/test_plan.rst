@@ -166,7 +166,8 @@ that they never wrote (see ``doc/known_issues.rst``).
      - the same, on overlapping regions and a region that wraps past the stack's end
    * - register map, reset values, refused writes
      - registers, reset_values, staging_write_busy
-     - the register model, zero status and counters after a reset under traffic
+     - the register model, with OWNER writes naming ports 0 to 3, zero status and counters after a
+       reset under traffic
    * - locked registers refused while any PHY is ready
      - registers, phy_ready_drop
      - PSLVERR with one stack's PHY down and with all down
@@ -232,7 +233,14 @@ that they never wrote (see ``doc/known_issues.rst``).
        included, and a breach without the rule (Reset with the DRAM kept, below)
    * - software migration, start check, table swap
      - eight_buckets, sw, two_bucket_swap, swap_region_full, staging_write_busy, status_walk
-     - TABLE and STAGING, MIG_STATUS codes, CNT_MIG_LINES, buckets lowest first and each from offset 0
+     - TABLE and STAGING, MIG_STATUS codes against the register model's start check, CNT_MIG_LINES,
+       buckets lowest first and each from offset 0
+   * - the budget in the start check
+     - start_past_budget
+     - code 3 after MIG_REGION is set to a region with a lower budget than the one STAGING was
+       written under, the region read back with no line moved, a start below the budget taken, and
+       in the large build a rebalancer start taken with 16 entries past a budget lowered while the
+       region was disabled
    * - no write lost or duplicated across a migration
      - every ``dv/top_mig`` test, write_twice
      - read-back of the region, two overlapping writes to every moving line
@@ -415,18 +423,36 @@ written in each test from the rule of the interface specification.
        spacing started at n + 2 and was held by the new value, and some spacing must start at n + 1
    * - bits outside the fields and the build's field widths (Register map)
      - field_bits (``dv/regs``)
-     - all-ones writes to REGION_BASE, REGION_STACK_BASE, EXTENT and OWNER, sizes 0 and 31 of a
-       disabled region, OWNER naming ports 0 to 3 in each build (read-back and the owner output), and
-       MIG_CTRL writes with bit 0 clear
-   * - the budget checked only by the entry's own write (Refused writes)
+     - all-ones writes to REGION_BASE, REGION_STACK_BASE and EXTENT, sizes 0 and 31 of a disabled
+       region, OWNER naming ports 0 to 3 with bits [30:2] set and bit 31 set and clear in each build,
+       taken below the port count and refused with the entry unchanged at or above it (read-back and
+       the owner output), and MIG_CTRL writes with bit 0 clear
+   * - the port check of an OWNER write and its fence (Refused writes, Extent and owner writes)
+     - owner_port (``dv/regs``)
+     - ports 0 to 3 with bit 31 set and clear and 0 to 2 access cycles with lines in flight: the hold
+       and PREADY low in each of them, PSLVERR at the end for a port the build lacks, and the owner
+       output unchanged until the access phase ends and after it for a refused write
+   * - the budget checked by the entry's own write (Refused writes)
      - budget_at_write (``dv/regs``)
      - a STAGING entry kept across a MIG_REGION write to a region with a lower budget and across a
-       lower REGION_SHARE, a TABLE entry kept across a lower budget, the enable and the start taken
-       with both entries past the budget, and REGION_BASE, REGION_STACK_BASE and REGION_SHARE of a
-       disabled MIG_REGION taken during its migration
+       lower REGION_SHARE, a TABLE entry kept across a lower budget, the enable taken and the start
+       sent to the engine with both entries past the budget (the engine's refusal is checked by
+       ``dv/mig``), and REGION_BASE, REGION_STACK_BASE and REGION_SHARE of a disabled MIG_REGION
+       taken during its migration
+   * - the budget in the start check (Migration)
+     - refuse_past_budget, budget_latched, unmoved_past_budget (``dv/mig``)
+     - code 3 for a moving entry at and past MIG_REGION's budget while every other region has 128,
+       each entry against the budget of its own stack, the result of the start cycle's budget with
+       the budget of a disabled region lowered or raised in one of six cycles of the check, and an
+       accepted start with unmoved entries past the budget. The expected code comes from a model of
+       the check in the bench
+   * - the order of the result codes (Migration)
+     - refuse_order, refuse_both (``dv/mig``)
+     - codes 1, 2 and 3 on different entries in each order of two, and codes 1 and 2 on one entry:
+       the lowest code
    * - the end of the start check and the walk fields (Migration)
-     - refuse_shared_slot, refuse_target_in_use, refuse_both, nothing_moves, region_disabled,
-       one_stack_refusals, back_to_back (``dv/mig``)
+     - refuse_shared_slot, refuse_target_in_use, refuse_both, refuse_past_budget, budget_latched,
+       refuse_order, nothing_moves, region_disabled, one_stack_refusals, back_to_back (``dv/mig``)
      - busy, the result code and the refusal at the 66th edge after the cycle of the start, the swap
        of a start that moves nothing two edges later and its end at the 70th edge, MIG_STATUS[13:8]
        and MIG_PTR held through the check and through a refused start after a migration, and the
@@ -1222,6 +1248,10 @@ signals inside the unit, and will move with the unit when its internals change.
    * - ``cov_migration_refused``
      - hbc_migrate_cov
      - a migration start refused by the table check
+     - ports
+   * - ``cov_refused_past_budget``
+     - hbc_migrate_cov
+     - a start refused with code 3
      - ports
    * - ``write_before_copy_seen``, ``copy_read_seen``
      - hbc_migrate_prop_chk
