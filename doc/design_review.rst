@@ -258,4 +258,4 @@ against the RTL of that time. The last column names what covers it now.
      - Large build. Port 2 fills PC 8 with 16 writes, which take every pool line of lane 0, and PC 8 enters a forced refresh. Port 0's write line to the empty PC 0 is the only line in flight, and software makes an OWNER write. The line waits for a pool line for tRFCab and more, although the specification promised completion by the 8th access cycle when every line in flight goes to a PC with an empty queue.
      - low
      - The specification's bounded case now also needs a free line in the write pool of each write line's lane, and its list of what the fence waits for names the pool.
-     - fence_loaded (the bounded case with idle PCs and free pools). The case with a full pool is not run
+     - fence_loaded (the bounded case with idle PCs and free pools) and fence_full_pool (large build, two OWNER and two EXTENT writes behind a lane's full pool during a forced refresh with tRFCab at 900). Each completed 9 cycles after the lane's first WR and 3 after its last data beat, within the 8 cycles of the bounded case. The small build cannot reach the case

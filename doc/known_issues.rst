@@ -38,7 +38,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - Some top-level tests compare no read data, and the measurement tests compare little.
      - counters, idle_close_refresh_off, refresh_round_robin and the six sched tests read only lines that they never wrote, so the transaction-level model checks their responses but no data, and their minimum of compared beats is 0. In the small build they read 17 to 622 such beats each. The measurement tests read random lines that their writes seldom reach, and in the small build compared 3 (router_hot_pc) to 14 (refresh_spread) of 24,000 to 60,000 read beats. Writing every line before it is read would change the bank states that the order tests set up and the load that the measurements set, so it was not done.
    * - The transaction-level model takes a burst accepted before an EXTENT or OWNER write completes as decoded with the old tables, unless its handshake is in the cycle of the write.
-     - The interface specification lets such a burst be decoded with either value, because it can wait in the AR or AW queue past the write. The model also revokes a burst in flight only when its address becomes illegal, not when its extent entry comes to name another device granule of the same port, which the line check at the ingress exit revokes as well. Both make the model stricter than the specification, so a test could fail on a correct design but not pass a wrong one. router_hot_fence keeps port 1 idle when its granule comes back for this reason.
+     - The interface specification lets such a burst be decoded with either value, because it can wait in the AR or AW queue past the write. The model also revokes a burst in flight only when its address becomes illegal, not when its extent entry comes to name another device granule of the same port, which the line check at the ingress exit revokes as well. Both make the model stricter than the specification, so a test could fail on a correct design but not pass a wrong one. router_hot_fence keeps port 1 idle when its granule comes back for this reason, and fence_full_pool sends the new owner's bursts only from the completion on.
    * - Mutant row 9 is waived.
      - It changes only the reset value of the read tracker's ``id_q``, which is read only behind its entry's valid bit, so no simulation can see it. Its eqy proof did not finish one partition in 11 minutes, and the Yosys equivalence passes did not finish their first structural step on the read path in 10 minutes, so it is not claimed as equivalent. It is one of the two waivers the requirements allow.
    * - The four scheduler rows of the mutant table were drawn on the changed RTL with the shares of the RTL before the change.
@@ -53,8 +53,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - A request that read its entries in the cycle before the swap leaves with the old current entry. This is safe only because the engine never has a copy request in the map at a swap, so the re-read of the migration pipeline is not tested.
    * - A REGION_CFG write that disables a region waits for the lines in flight of every port and every region, not only for those of the region it disables, and holds every ingress exit meanwhile.
      - The disable uses the fence of the extent and owner writes, which counts lines in flight per port and not per region, so that the change stays small. A disable under load therefore pauses the other hosts' lines for as long as the wait, like an EXTENT or OWNER write. A disable of MIG_REGION during a migration waits too before it is refused.
-   * - An EXTENT or OWNER write, and a REGION_CFG write that disables a region, have no bound on their PREADY wait once PC queues are loaded, and wait as long as a PHY is down if a line in flight targets a full queue.
-     - The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 8 cycles in the large build and 7 in the small one (CI run at commit e126dc7). region_disable_rewrite measured up to 37 cycles in the large build and 38 in the small one for a disable behind one PC's full queue. The wait is what makes the write safe, because a line checked against the old value that is still short of its PC queue would otherwise meet the new owner's requests out of order, or be placed by a mix of old and new region values, and a line cannot reach a full queue while its PHY is down. A bounded wait with an error response would leave software unable to tell when the granule or region is safe to reuse. So software must not make these writes while it holds a PHY down with host traffic queued, and a bus watchdog must allow for a forced refresh (tRFCab plus the queue's drain) when queues are loaded.
+   * - An EXTENT or OWNER write, and a REGION_CFG write that disables a region, have no bound on their PREADY wait once PC queues are loaded or a write line in flight finds its lane's write pool full, and wait as long as a PHY is down if a line in flight targets a full queue.
+     - The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 8 cycles in the large build and 7 in the small one (CI run at commit e126dc7). region_disable_rewrite measured up to 37 cycles in the large build and 38 in the small one for a disable behind one PC's full queue. fence_full_pool measured 836 to 872 cycles in the large build for a write line to an empty PC whose lane's pool another PC held through a forced refresh with tRFCab at 900 (seeds 316 to 318), and each write completed 3 cycles after the last data beat of the lane's first WR, which frees a pool line. The small build cannot fill a lane's pool while one of its PCs is empty. The wait is what makes the write safe, because a line checked against the old value that is still short of its PC queue would otherwise meet the new owner's requests out of order, or be placed by a mix of old and new region values, and a line cannot reach a full queue while its PHY is down. A bounded wait with an error response would leave software unable to tell when the granule or region is safe to reuse. So software must not make these writes while it holds a PHY down with host traffic queued, and a bus watchdog must allow for a forced refresh (tRFCab plus the queue's drain) when queues are loaded.
    * - A burst that is both malformed and aimed at another host's extent is logged as a protocol error only.
      - The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe.
    * - A read segment whose data lands after the R pick has passed its slot waits for a round of the other ready segments, also behind younger ones.

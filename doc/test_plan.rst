@@ -145,9 +145,10 @@ that they never wrote (see ``doc/known_issues.rst``).
        field kept while a write's W beats are held and while a read waits for tracker entries
        (DECERR, nothing written, CNT_ISO_ERR, the error log, the old data read back)
    * - extent and owner write fence
-     - isolation_reassign, fence_loaded
+     - isolation_reassign, fence_loaded, fence_full_pool
      - PREADY low only in fenced writes, at most 7 wait cycles behind lines to idle PCs, completion with
-       a host's R and B held
+       a host's R and B held, and completion behind a full write pool once a pool line is free
+       (Outcomes where requests meet)
    * - lines outside every region, region disable under traffic
      - region_miss, region_disable_live
      - DECERR per line, CNT_REGION_ERR
@@ -411,6 +412,30 @@ written in each test from the rule of the interface specification.
        the first command after the return starts must last the new value from n + 2 and at least the
        smaller value at n + 1, in the test and in the HBM model. Each register needs a raise whose
        spacing started at n + 2 and was held by the new value, and some spacing must start at n + 1
+   * - an EXTENT or OWNER write while a write line in flight waits for its lane's write pool
+       (Extent and owner writes)
+     - fence_full_pool (``dv/top``, large build)
+     - completion after the lane's first WR and by the 8th cycle after the edge at which its last
+       data beat is sampled, the line's B OKAY and after that WR, and a read through the new path
+       at the completion that returns the line's data. Bursts of the old port through the revoked
+       entry with their handshake in the access phase get DECERR and write nothing, those through
+       an entry the write leaves legal pass, and every line written reads back with its last value
+
+fence_full_pool makes two OWNER and two EXTENT writes, each with the full-pool case of finding 43
+of the design review set up at the ports. Both refresh limits are 1, so every tick forces a REFab on every
+PC, with tRFCab at 900 and REF_TREFI at 2,400. After the REFab of one PC of a lane, one port sends
+16 writes to it (12 lines, four of them written twice), and their 16 B show that they hold the
+lane's 16 pool lines, because a read-back of every earlier write left the pool empty and no WR of
+the lane comes before the setup phase. Another port then has one write line in flight to an empty
+PC of the same lane when the fenced write is made. The bound of 8 cycles is the one of the case
+with free pools, counted from the moment the first pool line is free again. On seeds 316 to 318
+every write waited 836 to 872 cycles and completed 9 cycles after the lane's first WR and 3 after
+the edge at which its last data beat was sampled.
+
+The small build cannot reach the case. A lane there serves two PCs with 8-entry queues, and a pool
+line is held only from a write's admission to its PC queue until its WR data has been sent. While
+one PC of the lane has an empty queue, the pool therefore holds at most the other PC's 8 queued
+writes and the few whose data is still being sent, short of its 16 lines.
 
 The swap edge w and the log edge of a line error are not seen at the ports, so end_edges and
 counter_error_edge run the same seed and stimulus several times in new benches and change only

@@ -14,7 +14,7 @@ SELFTEST := $(ROOT)/build/top/tlm_selftest
 WAIVERS  := $(ROOT)/rtl/hbc_lint.vlt
 
 COMMON   := $(ROOT)/dv/common
-SOURCES  := $(ROOT)/dv/top/bench.cpp $(ROOT)/dv/top/tests.cpp $(ROOT)/dv/top/review_tests.cpp $(ROOT)/dv/top/feature_tests.cpp $(ROOT)/dv/top/sched_feature_tests.cpp $(ROOT)/dv/top/meet_tests.cpp $(ROOT)/dv/top/router_tests.cpp $(ROOT)/dv/top/reset_refresh_tests.cpp \
+SOURCES  := $(ROOT)/dv/top/bench.cpp $(ROOT)/dv/top/tests.cpp $(ROOT)/dv/top/review_tests.cpp $(ROOT)/dv/top/feature_tests.cpp $(ROOT)/dv/top/sched_feature_tests.cpp $(ROOT)/dv/top/meet_tests.cpp $(ROOT)/dv/top/router_tests.cpp $(ROOT)/dv/top/reset_refresh_tests.cpp $(ROOT)/dv/top/fence_pool_tests.cpp \
             $(COMMON)/tlm.cpp $(COMMON)/axi_burst.cpp \
             $(COMMON)/axi_agent.cpp $(COMMON)/hbm_model.cpp $(COMMON)/coverage_dump.cpp
 HEADERS  := $(wildcard $(ROOT)/dv/top/*.h $(COMMON)/*.h)
