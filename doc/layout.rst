@@ -410,7 +410,7 @@ layout finished, and ``make pnr-report`` lists the unit as missing until it is l
      - +50.5
      - 0
      - 0
-     - none
+     - 2944346
 
 The register decode, APB, control and regions sub-blocks were laid out again on the RTL of commit
 9fd714a, after the region disable fence, with the settings of ``syn/pnr/units.txt``. They took 4, 5,
@@ -423,7 +423,9 @@ it. The decode is combinational, so its hold figures are those of the port delay
 The register isolation sub-block was laid out again on the RTL of commit 8e84ac0, with the region
 disable fence, at 30% utilization with the pin settings above and ``CLOCK_PIN_KEEPOUT=1``, in 48
 minutes with 4 threads, peaking at 6.9 GB. The tables sub-block was laid out with the same settings
-on the RTL of commit ef6693f in 71 minutes, peaking at 14.3 GB, before records were kept. The refresh tick generator was laid out again on the RTL of
+on the RTL of commit 2944346 in 104 minutes with 4 threads beside a CI run and test builds, peaking
+at 14.4 GB, with the same cell count and slacks as its first layout (commit ef6693f, 71 minutes,
+before records were kept). The refresh tick generator was laid out again on the RTL of
 commit 8e84ac0 in 6 minutes, with the same figures as its layout on commit fdb9672. Its first
 layout, of 334 cells, was made on an earlier RTL of the unit.
 
