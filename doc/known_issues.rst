@@ -46,7 +46,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - Equivalent mutants are proved with the equivalence passes of Yosys and a SymbiYosys miter, not with eqy or mcy, which the requirements name.
      - eqy cut the register block into 8,549 partitions and needed about 36 minutes per proof on one core, so rows 33 and 34 could not be proved in CI with it. The passes that eqy itself builds on prove them in 64 to 95 s per build. Row 32 holds only in the block, so its miter assumes that every table entry's stack is below NUM_STACKS, which bound checker assertions check in simulation only (with PWDATA held from the setup to the access phase, as APB requires and ``a_pwdata_after_setup`` checks). The miter's lemmas name the map's stage registers, so a rename in the RTL breaks it until it is updated.
    * - Not every unit has a finished layout on the current RTL, so ``make pnr-report`` fails and release 1.0 is not declared.
-     - ``make pnr-report`` reads the layout records in ``syn/pnr/records`` and fails every layout of ``syn/pnr/units.txt`` that has no record or whose record no longer matches the RTL. The refresh tick generator, the PC scheduler and the register decode, APB, control, regions and isolation sub-blocks have current records. Layouts made before records were kept stayed in the build folder of the machine that made them, which was not kept, so the ingress read and write paths, the rebalancer, the data lane, the address map's read pipeline, the migration engine and the register tables sub-block have figures in ``doc/layout.rst`` but no record, and are to be laid out again. Of these the ingress read path (R pick from the last winner) and the rebalancer (start check of review row 22) have changed since. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window and the urgent write rule (83,851 cells large) is to be laid out at the small build's 16 PCs (44,330 cells). A layout takes from a few minutes to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
+     - ``make pnr-report`` reads the layout records in ``syn/pnr/records`` and fails every layout of ``syn/pnr/units.txt`` that has no record or whose record no longer matches the RTL. The refresh tick generator, the PC scheduler and the register decode, APB, control, regions, isolation and tables sub-blocks have current records. Layouts made before records were kept stayed in the build folder of the machine that made them, which was not kept, so the ingress read and write paths, the rebalancer, the data lane, the address map's read pipeline and the migration engine have figures in ``doc/layout.rst`` but no record, and are to be laid out again. Of these the ingress read path (R pick from the last winner) and the rebalancer (start check of review row 22) have changed since. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window and the urgent write rule (83,851 cells large) is to be laid out at the small build's 16 PCs (44,330 cells). A layout takes from a few minutes to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
    * - The gate-level run in Verilator is two-valued.
      - Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run.
    * - The migration map pipeline has no swap tail.
@@ -58,7 +58,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - A burst that is both malformed and aimed at another host's extent is logged as a protocol error only.
      - The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe.
    * - A read segment whose data lands after the R pick has passed its slot waits for a round of the other ready segments, also behind younger ones.
-     - The pick rotates from the last winner, which bounds every wait at 127 segments and 32,516 R handshakes but is not oldest first. In late_line of the tracker bench a full-line read that landed last waited 7,997 R beats behind 125 narrow segments of 64 beats, where the pick from the youngest allocation sent it at once, inside another segment. With full-line reads a round is at most one beat per ready entry, and the small build's p99 figures moved by one or two cycles. Its perf_full p99 went from 146 against 144 cycles (+1.4%) to 148 against 142 (+4.2%), and the 0.4 point of refresh_spread_p99 from 17.0% to 18.2% above refresh off (listed above).
+     - The pick rotates from the last winner, which bounds every wait at 127 segments after the pick and 32,516 R handshakes but is not oldest first (the segment count at the R port is listed below). In late_line of the tracker bench a full-line read that landed last waited 7,997 R beats behind 125 narrow segments of 64 beats, where the pick from the youngest allocation sent it at once, inside another segment. With full-line reads a round is at most one beat per ready entry, and the small build's p99 figures moved by one or two cycles. Its perf_full p99 went from 146 against 144 cycles (+1.4%) to 148 against 142 (+4.2%), and the 0.4 point of refresh_spread_p99 from 17.0% to 18.2% above refresh off (listed above).
    * - At or below the low watermark, with no read eligible or the write pool nearly full, the write mode can change every cycle.
      - The batching rule is followed as written. Both the switch to writes and the return to reads then hold at once, so the mode register alternates until one condition clears. Only the mode register shows it, because no write can issue in that state or the lane is taking writes anyway.
    * - The rebalancer walk bench sees the visit timing of the small build only as the absence of every output, and its random test rarely drops a reporting visit at its choice or slot count.
@@ -75,6 +75,10 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The formal harness moves one bucket, and with one moving bucket the map takes the new slot anyway. Only simulation catches this fault. Planted in a copy of the map for the buckets that move, it fails map_swap of the map testbench in both builds on the location of its requests, and 9 of the 17 top-level migration tests in the large build, 6 of the 13 in the small build and migration_live in the large build, each on reads that miss the model and on the map checker. It is not a row of the mutant table, so ``make mutants`` does not run it.
    * - The checkers of the primitives run in simulation only, and the synchronizer checkers see one clock.
      - No formal harness reads them, so the proofs of the scheduler, ingress and migration do not assert the age matrix order, the FIFO order or the RAM port rule. The benches drive the temperature inputs on the clock, so ``hbc_sync_chk`` checks only the latency and the reset value, and a code that comes out as a mix of old and new bits is left to the rebalancer's agreement filter.
+   * - In the small build an OWNER write that names port 2 or 3 gives the device granule to port 0 or 1.
+     - The port field is one bit wide there, and the register block keeps bit 0 of the write data and does not refuse the write. In a scratch run of the small build, OWNER[2] = 0x8000_0002 (port 2, which the build lacks) read back 0x8000_0000, and with EXTENT[0][5] naming device granule 2 a read by port 0 returned OKAY with the data that port 1 had written there, while port 1's own read of the line returned DECERR. Isolation would need the write refused, or the granule left with no owner so that port 0 gets DECERR. Software must name only ports that the build has. Refusing a port at or above the port count with PSLVERR is an RTL change that was not made while the RTL is frozen for the layouts. The interface specification (Register map) gives the behaviour, and field_bits of the register testbench checks it.
+   * - A STAGING or TABLE entry is checked against its region's budget only when it is written, so a migration can place a bucket in slots that another region uses.
+     - The budget of a STAGING write is that of the region MIG_REGION names at the time. A later MIG_REGION write, a lower REGION_SHARE of a disabled region, the start check and the enable look at the entries no more, and the migration engine and the address map never read a budget. In a scratch run of the small build, region 0 of port 0 and region 2 of port 1 had 64 slots each, the slots of region 2 starting right after those of region 0. STAGING was written with MIG_REGION naming region 1 (budget 128) and entry 5 at slot 100, and then MIG_REGION was set to 0 and MIG_CTRL written. Every write was taken, the start check passed, and bucket 5 of region 0 was copied onto slot 36 of region 2, so all 64 lines of that bucket of port 1 then read back port 0's data. A refusal would be expected at the start or at the MIG_REGION write. Software must keep every entry below its region's budget. Checking the entries again at the start and at the enable is an RTL change that was not made while the RTL is frozen. The interface specification (Refused writes) gives the rule, and budget_at_write of the register testbench checks that the entries stay as written.
    * - The block does not check that the slots of a table are distinct or that regions do not overlap.
      - Two entries that name one slot, or two regions that share slots, make their lines share DRAM locations. The interface specification (Address mapping) gives the results as undefined, and only a migration's start check refuses a staging table whose entries share a slot.
    * - Timing writes with commands in flight are checked at the spacings the tests aim at.
@@ -93,8 +97,10 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - ``a_write_wait`` checks a write head against the bound of the architecture (3,700 cycles in the small build, 6,166 in the large) only if no PC of its lane kept a zero credit count and its lane's pool offer was not down for more than 64 cycles while it waited. A head that waits through a longer gap, such as the bring-up after reset or a PHY drop, is not checked. The checker prints the count of such heads per write channel. In the small build's router tests of ``dv/top`` and ``dv/top_mig`` and its perf_full it left 1 to 9 write heads per test unchecked, and it counted no urgent head, so the urgent rule runs only in the router testbench. The conditions that the second entry target another PC and, for a write, another lane cannot change the choice, because such an entry could not request anyway, so a fault that drops them is not caught.
    * - In the large build a write head can become urgent while its lane's pool is full, such as during a PHY stall.
      - The head counts the cycles in which its PC has a credit, and a PC with room in its queue keeps its credits while the 16 pool lines of its lane are taken by writes to the lane's other PCs. The urgent head then holds the lane. If reads fill its own PC meanwhile, a write to an empty PC of the same lane waits until that PC frees an entry, which its column commands bound once the PHY is back. Counting only cycles with a pool offer as well would avoid it, but in a lane whose pool is refilled as fast as it drains a head could then lose every chance without counting, which is the wait the rule removes, so the count is kept as it is. The small build cannot reach the case, because its 16 pool lines equal the two 8-entry queues of a lane. router_large_urgent_full_pool runs it in the router testbench, with PC 0's first free entry 12 and 300 cycles after the stall. In both runs the urgent write was admitted one cycle after PC 0 freed that entry, and the write to the empty PC 16 one cycle after it, although it had had a pool line and a credit at its PC for 11 and 299 cycles. In the 300-cycle run the writes to the lane's other PCs turned urgent and each took the lane from the holder once, which the rule allows. The order in which the lane arbiter ranks the write channels is not given, so whether a write that turns urgent behind the holder takes the lane from it is not fixed by the documents, and the test accepts either. The whole block does not run the case.
-   * - No test sends a FIXED read longer than 16 beats.
-     - AXI4 limits FIXED bursts to 16 beats, and the block takes longer ones as one segment of up to 256 beats in one line, which the read tracker's wait bound counts. The benches draw FIXED lengths of 1 to 16 only, so the 256-beat segment and the bound it sets are not run.
+   * - No test sends a FIXED write longer than 16 beats, and FIXED reads of 17 to 256 beats run in the read tracker bench and in one top-level test only.
+     - AXI4 limits FIXED bursts to 16 beats, and the block takes longer ones as one segment of up to 256 beats in one line. The interface specification gives this only by leaving such bursts out of its list of protocol errors, and the architecture states the 256-beat segment. The tracker bench sends FIXED reads of every length up to 256 alone, behind and among other segments and in random traffic, and fixed_long_read sends them at every size through the whole block. The top-level random traffic and bursts_directed still draw FIXED lengths of 1 to 16, so a long FIXED write and long FIXED reads under random top-level traffic are not run. The closest wait to the beat bound was 32,377 of its 32,516 R beats (fixed_late_line).
+   * - A read segment can wait behind more than 127 other segments at the R port.
+     - fixed_long_late of the tracker bench fails on it in both builds. Responses and order in the interface specification allows at most 127 other segments between the cycle a segment becomes ready and its first beat, and 7 segments of that test waited behind 128 to 130, counted from four cycles after their data landed. In one case the line 0x3b6da4 landed in entry 61 at cycle 52,195, just after the previous segment of that entry had been picked. The last beats of the previous segments of entries 60 and 61 were still in the R output queue and left at 52,200 and 52,201, and then every other entry sent one segment before the line's first beat at 58,573, so 129 other segments went ahead of it. The architecture's R pick bounds the wait at one segment of each of the other 127 entries after the pick, and counts the up to four beats already picked into the R pipeline and queue in the beat bound of 32,516, but not in the segment bound, where they can add up to four segments. The beat bound held in every test. Either the specification's segment bound or the pick has to change, and neither was done while the RTL is frozen. With FIXED lengths of 1 to 16 the same knobs passed (at most 99 segments), because the tracker seldom fills.
    * - The router window tests separate the window from in-order service by a few percent.
      - Under a lasting overload of one PC a channel's long-run rate is fixed by its share of that PC, so router_hot_pc holds the PC full with writes and checks only the reads of other PCs against a bound from the window rule and a round-robin wait. In-order service missed it by a few percent (0.83 to 0.91 of the reference), and one port reached 0.92 of the reference against 0.99 for the other. router_hot_mig does not assert that a pass happened, which the cover points of the router checker show in ``make coverage`` only. The model handles EXTENT and OWNER writes that revoke, so router_hot_fence lets a port go idle before its granule comes back.
    * - Only a directed test makes the migration engine's copy read pass a blocked head in the router, and its check of the pass rests on a timing the ports do not show.

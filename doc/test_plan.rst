@@ -108,8 +108,10 @@ that they never wrote (see ``doc/known_issues.rst``).
      - tests
      - checked against
    * - INCR, WRAP and FIXED bursts of every size, narrow and unaligned beats, write merging
-     - bursts_directed, random_traffic, backpressure
-     - the model's data for every byte, read-back of each shape
+     - bursts_directed, fixed_long_read, random_traffic, backpressure
+     - the model's data for every byte, read-back of each shape, and in fixed_long_read FIXED reads of
+       17 to 256 beats at every size with RREADY high in 70% of cycles, every beat compared and
+       CNT_RD_LINES counting one line per FIXED read
    * - W beats ahead of AW, at least four
      - w_ahead_exclusive, random_traffic
      - W handshakes counted while AW is held
@@ -420,13 +422,41 @@ written in each test from the rule of the interface specification.
        at the completion that returns the line's data. Bursts of the old port through the revoked
        entry with their handshake in the access phase get DECERR and write nothing, those through
        an entry the write leaves legal pass, and every line written reads back with its last value
+   * - bits outside the fields and the build's field widths (Register map)
+     - field_bits (``dv/regs``)
+     - all-ones writes to REGION_BASE, REGION_STACK_BASE, EXTENT and OWNER, sizes 0 and 31 of a
+       disabled region, OWNER naming ports 0 to 3 in each build (read-back and the owner output), and
+       MIG_CTRL writes with bit 0 clear
+   * - the budget checked only by the entry's own write (Refused writes)
+     - budget_at_write (``dv/regs``)
+     - a STAGING entry kept across a MIG_REGION write to a region with a lower budget and across a
+       lower REGION_SHARE, a TABLE entry kept across a lower budget, the enable and the start taken
+       with both entries past the budget, and REGION_BASE, REGION_STACK_BASE and REGION_SHARE of a
+       disabled MIG_REGION taken during its migration
+   * - the end of the start check and the walk fields (Migration)
+     - refuse_shared_slot, refuse_target_in_use, refuse_both, nothing_moves, region_disabled,
+       one_stack_refusals, back_to_back (``dv/mig``)
+     - busy, the result code and the refusal at the 66th edge after the cycle of the start, the swap
+       of a start that moves nothing two edges later and its end at the 70th edge, MIG_STATUS[13:8]
+       and MIG_PTR held through the check and through a refused start after a migration, and the
+       last bucket with its line count after every migration
+   * - a lower burst and a rate of 0 (Migration)
+     - burst_lowered, rate_zero (``dv/mig``)
+     - the engine's token model against every line start after the burst falls from 15 to 1 with a
+       full count, and exactly three starts from a count of three lines at a rate of 0, with busy held
+
+The swap edge w and the log edge of a line error are not seen at the ports, so end_edges and
+counter_error_edge run the same seed and stimulus several times in new benches and change only
+the register reads and their parity. Both check that the replays agree (the column commands of
+every run in end_edges, the handshake edge in counter_error_edge). In both builds the migration
+of the disabled region issued no column command, so its w comes before the PCs leave their recovery.
 
 fence_full_pool makes two OWNER and two EXTENT writes, each with the full-pool case of finding 43
-of the design review set up at the ports. Both refresh limits are 1, so every tick forces a REFab on every
-PC, with tRFCab at 900 and REF_TREFI at 2,400. After the REFab of one PC of a lane, one port sends
-16 writes to it (12 lines, four of them written twice), and their 16 B show that they hold the
-lane's 16 pool lines, because a read-back of every earlier write left the pool empty and no WR of
-the lane comes before the setup phase. Another port then has one write line in flight to an empty
+of the design review set up at the ports. Both refresh limits are 1, so every tick forces a REFab
+on every PC, with tRFCab at 900 and REF_TREFI at 2,400. After the REFab of one PC of a lane, one
+port sends 16 writes to it (12 lines, four of them written twice), and their 16 B show that they
+hold the lane's 16 pool lines, because a read-back of every earlier write left the pool empty and
+no WR of the lane comes before the setup phase. Another port then has one write line in flight to an empty
 PC of the same lane when the fenced write is made. The bound of 8 cycles is the one of the case
 with free pools, counted from the moment the first pool line is free again. On seeds 316 to 318
 every write waited 836 to 872 cycles and completed 9 cycles after the lane's first WR and 3 after
@@ -437,11 +467,34 @@ line is held only from a write's admission to its PC queue until its WR data has
 one PC of the lane has an empty queue, the pool therefore holds at most the other PC's 8 queued
 writes and the few whose data is still being sent, short of its 16 lines.
 
-The swap edge w and the log edge of a line error are not seen at the ports, so end_edges and
-counter_error_edge run the same seed and stimulus several times in new benches and change only
-the register reads and their parity. Both check that the replays agree (the column commands of
-every run in end_edges, the handshake edge in counter_error_edge). In both builds the migration
-of the disabled region issued no column command, so its w comes before the PCs leave their recovery.
+Some rules of the interface specification are checked in part or not at all.
+
+* The rebalancer's first counted cycle after a start that was made (Rebalancer visits) is checked
+  in pieces. The rebalancer bench counts from the first cycle in which the engine's busy is low, the
+  migration bench checks the edge at which busy falls after a refused start or one that moves
+  nothing, and end_edges checks busy at w + 2.
+* No bench checks the edges of CNT_RD_LINES and CNT_WR_LINES against BVALID and RVALID (Register
+  map). A scratch run of the small build, with 200 bursts of 1 to 8 lines on port 0, a third of
+  them outside every region, and BREADY and RREADY high in 60% of cycles, found every line counted
+  at least one cycle before the first edge at which its BVALID was high and four before its
+  segment's first RVALID.
+* No bench checks the edges of line errors at the log (Error log and interrupt). In a scratch run of
+  the small build, single lines on idle channels reached the log at h + 9 (read outside every
+  region), h + 8 (write outside every region) and h + 7 (read revoked by an OWNER write that ended
+  two edges after the handshake). Over 60 write bursts of 1 to 16 lines outside every region, with
+  read burst errors of the same port taking turns, the last line error reached the log at most one
+  edge after the first edge at which BVALID was high, against the bound of three. With all four
+  error sources of port 0 busy, the k-th of 582 read line errors outside every region reached the
+  log at most one edge after the first RVALID of the k-th such segment, which is the bound.
+* No bench counts the write bursts a port takes with BREADY held low (Responses and order). The
+  scratch run took 68 with every W beat offered, as the rule gives, and 4 with W held back.
+* The transaction-level model lets a read whose AR handshake shares an edge with a write's B return
+  either order, and lets a burst whose address handshake shares an edge with the end of an extent,
+  owner or region-enable write take either value. Both are looser than Where requests meet, which
+  gives the write and the new value.
+* read_tracker_limit checks the AR rule with RREADY low only for shapes in which every choice of
+  the four beats in the R output queue frees the same number of entries, so the range that the
+  rotation leaves elsewhere is not checked.
 
 Scheduler order
 ~~~~~~~~~~~~~~~
@@ -694,10 +747,20 @@ in use map to the device granules of the same number, so the model's data for a 
 line, and every R beat is checked against the line that the AXI address rules give for it, together
 with RRESP, RLAST and the order within each ID. The bench also checks the rule of Responses and order
 in the interface specification that once a line segment has sent its first beat, every R beat up
-to its last belongs to it.
+to its last belongs to it. At the end of every test the line requests must equal the line segments
+of the bursts taken, one per run of beats in one line.
+
+The bench checks the wait bound of Responses and order on its own, in every test. A segment is
+taken as ready four cycles after its data lands, which is the first cycle its beat can be on R, and
+after the last R handshake of the segment ahead of it on its ID. The specification places neither
+event at the ports, so these are its latest readings and the wait counted is never longer than the
+block's own. From that cycle to its first beat, the R beats of other segments must be at most
+32,516 and the other segments that send a beat at most 127. A segment whose line is in flight in
+another segment at the same time is not counted, because the bench cannot tell which return is its
+own. A segment sent before any data of its line came back fails.
 
 The random tests vary the AR rate, the share of narrow, WRAP and FIXED bursts, the number of IDs
-(2 to 64), RREADY (held high, random, periodic and mostly low) and the share of lines returned
+(2 to 128), RREADY (held high, random, periodic and mostly low) and the share of lines returned
 hundreds of cycles late. late_line holds the lines of 128 reads and returns a full-line read last,
 behind 127 narrow reads of 64 beats, so that it lands after the pick has passed its slot, and it
 prints how many R beats it waited. The wait assertions of the tracker checker (``pick_wait_runs``
@@ -705,6 +768,55 @@ and ``pick_wait_beats``) run in every test. With the pick of the RTL before desi
 full_lines and narrow_mix failed the segment rule and rready_periodic stopped on
 ``pick_wait_runs``. With the wait assertions turned off, every test of the bench failed the segment
 rule and late_line sent the late line 4 R beats after its data, inside another segment.
+
+FIXED reads longer than the 16 beats of AXI4 are not protocol errors for the block, so they are
+served like the others, with every beat in the line of AxADDR and the whole burst one segment in one
+tracker entry. The tests below send them with lengths up to 256 beats. The late tests also check the
+wait from below, from the R pick of the architecture (a scan upward over the entries from the last
+winner, where the entry is the line's tag). Every segment that has been ready for 16 cycles and whose
+tag lies between the segment on R and the late one must go first, and so must the rest of the segment
+on R.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - test
+     - stimulus
+     - checked besides the beats
+   * - fixed_alone
+     - every FIXED length from 16 to 256 beats, one burst at a time, at sizes 1 to 64 bytes and an
+       unaligned address, with RREADY high in 70% of cycles
+     - exactly one line request per burst
+   * - fixed_late_line
+     - a one-beat read returned last, behind 127 FIXED reads of 256 beats
+     - the wait bound, and at least 100 ready segments ahead of it in the rotation
+   * - fixed_late_segment
+     - a FIXED read of 256 four-byte beats at an unaligned address returned last, behind 126
+       single-line reads (FIXED of 17 to 256 beats, narrow INCR of 64 beats, WRAP of 16 beats and
+       full lines) that land while RREADY is low, with a read of its ID behind it
+     - as fixed_late_line
+   * - fixed_tracker_fill
+     - RREADY low for 3,000 cycles with 126 FIXED reads of 17 to 256 beats, then a four-line read
+       and ten FIXED reads of 256 beats queued
+     - exactly 129 bursts taken and ARREADY low (126 entries, then the four-line read and two more
+       in the AR queue)
+   * - fixed_long_mix
+     - random, 35% FIXED of 1 to 256 beats, 32 IDs, 10% of lines 400 cycles late
+     - the wait bound
+   * - fixed_long_late
+     - random, 60% FIXED of 1 to 256 beats, 128 IDs, RREADY high for 30 of every 50 cycles, 20% of
+       lines 2,000 cycles late
+     - the wait bound
+
+fixed_late_line waited 32,377 R beats of 127 segments against the bound of 32,516, and the rotation
+gave at least 30,585 beats of 120 segments. fixed_long_late fails the segment bound in both builds,
+with 128 to 130 other segments in 7 waits (``doc/known_issues.rst``). With FIXED lengths of 1 to 16
+and 1 to 64 its knobs passed, with at most 99 and 121 segments, because the tracker seldom filled.
+Each check of these tests failed on a copy of the bench with its expected value broken (a bound of
+32,000 beats or 126 segments, other data, RLAST or RRESP on FIXED beats past the sixteenth, one more
+line request per long FIXED burst, 130 bursts taken, ARREADY expected high, a rotation floor one
+segment higher per entry, and long segments taken as never landed).
 
 Rebalancer walk
 ---------------
