@@ -504,6 +504,11 @@ bool FencePoolTest::round(const FenceRound& r, int index) {
 }
 
 void FencePoolTest::run() {
+  // A lane's 16 pool lines fit in one PC queue only in the large build, and the rounds use four ports.
+  if (kQueueDepth < 16 || kNumPorts < 4) {
+    tb_.fail("the full-pool case needs the large build");
+    return;
+  }
   tb_.power_up([this] {
     tb_.tlm.regs.phy_ready_any = false;
     tb_.apb_write(kRegTrefi, uint32_t(kTrefi));
@@ -512,9 +517,8 @@ void FencePoolTest::run() {
   });
 
   // ports in an order of the seed, with two paths to each granule that a round revokes
-  int order[kNumPorts];
-  for (int p = 0; p < kNumPorts; p++) order[p] = p;
-  for (int p = kNumPorts - 1; p > 0; p--) std::swap(order[p], order[tb_.rng.below(uint64_t(p + 1))]);
+  int order[4] = {0, 1, 2, 3};
+  for (int p = 3; p > 0; p--) std::swap(order[p], order[tb_.rng.below(uint64_t(p + 1))]);
   const int a = order[0], b = order[1], c = order[2], d = order[3];
   Layout layout = tb_.basic_layout(false);
   layout.extents.push_back({b, 5, 2 * a, true});
