@@ -88,8 +88,10 @@ the pick until its last beat, so a segment's beats leave together, and the scan 
 past it. The scan start moves only to a winner, so it never passes a ready entry, and a ready entry
 waits for at most one segment of each of the other 127 entries. A burst answered with an error at
 decode keeps all of its up to 256 beats in one entry, so the wait is at most 127 x 256 beats plus
-the four already picked into the R pipeline and queue, which is the bound of Responses and order in
-the interface specification. A segment of an INCR or WRAP burst that reaches memory has at most 64
+the four already picked into the R pipeline and queue. Those four beats can belong to four
+segments picked before the entry was ready, so at the R port the entry waits for at most 131
+segments, which with the beat bound is the bound of Responses and order in the interface
+specification. The tracker checker counts picks, so it asserts 127 segments. A segment of an INCR or WRAP burst that reaches memory has at most 64
 beats, and a FIXED burst keeps every beat in one line, so its one segment can have up to 256.
 The tracker checker asserts both the segment and the beat bound. The cost is that an entry whose
 data lands after the scan has gone by waits for the round, also behind younger entries. With

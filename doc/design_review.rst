@@ -253,7 +253,7 @@ against the RTL of that time. The last column names what covers it now.
      - The plan said a segment of a legal burst that reaches memory has at most 64 beats. A FIXED read of ARSIZE 6 and ARLEN 255 is not among the refused bursts, keeps every beat in one line and is one segment of 256 beats, so a wait bound built on 64 beats would fail on it.
      - low
      - The plan now says so. The bound of the specification and the tracker checker already count 256 beats per entry.
-     - Assertion pick_wait_beats. No test sends a FIXED read longer than 16 beats (known issues)
+     - Assertion pick_wait_beats, the FIXED tests of the ingress_rd bench and fixed_long_read
    * - 43
      - Large build. Port 2 fills PC 8 with 16 writes, which take every pool line of lane 0, and PC 8 enters a forced refresh. Port 0's write line to the empty PC 0 is the only line in flight, and software makes an OWNER write. The line waits for a pool line for tRFCab and more, although the specification promised completion by the 8th access cycle when every line in flight goes to a PC with an empty queue.
      - low

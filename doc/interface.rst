@@ -261,8 +261,10 @@ Responses and order
 * A segment is ready once its data has arrived and every segment ahead of it on its ID has been
   sent. Ready segments are sent in a rotation over the read tracker's entries that starts after the
   segment sent last. The order is therefore not oldest first, and a segment whose data arrives late
-  can follow younger segments of other IDs. At most 127 other segments and 32,516 R beats of other
-  segments are sent between the cycle a segment becomes ready and its first beat.
+  can follow younger segments of other IDs. At most 131 other segments and 32,516 R beats of other
+  segments are sent between the cycle a segment becomes ready and its first beat. The bounds count
+  one segment of each of the other 127 tracker entries, of up to 256 beats each, and the up to four
+  beats already picked into the R output path, which can belong to four more segments.
 * Each port keeps up to 128 line segments of read data outstanding in its read tracker, one entry
   per segment. A burst answered SLVERR or DECERR at decode takes one entry for all of its beats. R
   backpressure never stalls the memory side.

@@ -99,8 +99,6 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The head counts the cycles in which its PC has a credit, and a PC with room in its queue keeps its credits while the 16 pool lines of its lane are taken by writes to the lane's other PCs. The urgent head then holds the lane. If reads fill its own PC meanwhile, a write to an empty PC of the same lane waits until that PC frees an entry, which its column commands bound once the PHY is back. Counting only cycles with a pool offer as well would avoid it, but in a lane whose pool is refilled as fast as it drains a head could then lose every chance without counting, which is the wait the rule removes, so the count is kept as it is. The small build cannot reach the case, because its 16 pool lines equal the two 8-entry queues of a lane. router_large_urgent_full_pool runs it in the router testbench, with PC 0's first free entry 12 and 300 cycles after the stall. In both runs the urgent write was admitted one cycle after PC 0 freed that entry, and the write to the empty PC 16 one cycle after it, although it had had a pool line and a credit at its PC for 11 and 299 cycles. In the 300-cycle run the writes to the lane's other PCs turned urgent and each took the lane from the holder once, which the rule allows. The order in which the lane arbiter ranks the write channels is not given, so whether a write that turns urgent behind the holder takes the lane from it is not fixed by the documents, and the test accepts either. The whole block does not run the case.
    * - No test sends a FIXED write longer than 16 beats, and FIXED reads of 17 to 256 beats run in the read tracker bench and in one top-level test only.
      - AXI4 limits FIXED bursts to 16 beats, and the block takes longer ones as one segment of up to 256 beats in one line. The interface specification gives this only by leaving such bursts out of its list of protocol errors, and the architecture states the 256-beat segment. The tracker bench sends FIXED reads of every length up to 256 alone, behind and among other segments and in random traffic, and fixed_long_read sends them at every size through the whole block. The top-level random traffic and bursts_directed still draw FIXED lengths of 1 to 16, so a long FIXED write and long FIXED reads under random top-level traffic are not run. The closest wait to the beat bound was 32,377 of its 32,516 R beats (fixed_late_line).
-   * - A read segment can wait behind more than 127 other segments at the R port.
-     - fixed_long_late of the tracker bench fails on it in both builds. Responses and order in the interface specification allows at most 127 other segments between the cycle a segment becomes ready and its first beat, and 7 segments of that test waited behind 128 to 130, counted from four cycles after their data landed. In one case the line 0x3b6da4 landed in entry 61 at cycle 52,195, just after the previous segment of that entry had been picked. The last beats of the previous segments of entries 60 and 61 were still in the R output queue and left at 52,200 and 52,201, and then every other entry sent one segment before the line's first beat at 58,573, so 129 other segments went ahead of it. The architecture's R pick bounds the wait at one segment of each of the other 127 entries after the pick, and counts the up to four beats already picked into the R pipeline and queue in the beat bound of 32,516, but not in the segment bound, where they can add up to four segments. The beat bound held in every test. Either the specification's segment bound or the pick has to change, and neither was done while the RTL is frozen. With FIXED lengths of 1 to 16 the same knobs passed (at most 99 segments), because the tracker seldom fills.
    * - The router window tests separate the window from in-order service by a few percent.
      - Under a lasting overload of one PC a channel's long-run rate is fixed by its share of that PC, so router_hot_pc holds the PC full with writes and checks only the reads of other PCs against a bound from the window rule and a round-robin wait. In-order service missed it by a few percent (0.83 to 0.91 of the reference), and one port reached 0.92 of the reference against 0.99 for the other. router_hot_mig does not assert that a pass happened, which the cover points of the router checker show in ``make coverage`` only. The model handles EXTENT and OWNER writes that revoke, so router_hot_fence lets a port go idle before its granule comes back.
    * - Only a directed test makes the migration engine's copy read pass a blocked head in the router, and its check of the pass rests on a timing the ports do not show.

@@ -785,9 +785,14 @@ on R.
      - the wait bound
 
 fixed_late_line waited 32,377 R beats of 127 segments against the bound of 32,516, and the rotation
-gave at least 30,585 beats of 120 segments. fixed_long_late fails the segment bound in both builds,
-with 128 to 130 other segments in 7 waits (``doc/known_issues.rst``). With FIXED lengths of 1 to 16
-and 1 to 64 its knobs passed, with at most 99 and 121 segments, because the tracker seldom filled.
+gave at least 30,585 beats of 120 segments. fixed_long_late first ran against a bound of 127
+segments, which the specification gave then, and failed it in both builds with 128 to 130 other
+segments in 7 waits. In one of them the line 0x3b6da4 landed in entry 61 just after the previous
+segment of that entry had been picked, the last beats of the previous segments of entries 60 and 61
+were still in the R output queue, and then every other entry sent one segment. The bound had left
+out the up to four segments already picked into the R output path, which its beat bound counted,
+so the specification now gives 131 segments and the test checks that. With FIXED lengths of 1 to 16
+and 1 to 64 its knobs gave at most 99 and 121 segments, because the tracker seldom filled.
 Each check of these tests failed on a copy of the bench with its expected value broken (a bound of
 32,000 beats or 126 segments, other data, RLAST or RRESP on FIXED beats past the sixteenth, one more
 line request per long FIXED burst, 130 bursts taken, ARREADY expected high, a rotation floor one

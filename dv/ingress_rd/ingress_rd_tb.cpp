@@ -28,7 +28,7 @@ constexpr int kEntries = 128;
 constexpr int kIds = 256;
 constexpr uint64_t kPage = 4096;
 constexpr uint64_t kHostSpan = 512ull << 20;  // host granules 0 and 1, mapped to device granules 0 and 1
-constexpr int kWaitSegments = kEntries - 1;
+constexpr int kWaitSegments = kEntries - 1 + 4;  // one segment of every other entry and four picked before ready
 constexpr uint64_t kWaitBeats = 32516;  // 127 segments of 256 beats and the four beats past the pick
 
 // Data of a line as the memory model returns it, so that every beat names its line.
