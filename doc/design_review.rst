@@ -237,7 +237,7 @@ against the RTL of that time. The last column names what covers it now.
    * - 39
      - The R pick scanned from just past the youngest allocation, and the allocator skips occupied slots, so it can pass an entry that is ready and waiting, such as a run of ready segments in front of the only free slot. The entry then waits behind everything allocated since, and it can be passed again on a later lap. The bound we could show was 128 x 127 / 2 segments (2,080,768 beats), because the slot that each pass lands in stays occupied until the entry is sent. In the tracker bench with a periodic RREADY, one entry waited through more than 127 other segments by cycle 623.
      - medium
-     - The pick scans from the last winner, which keeps it until its last beat, so the scan start never passes a ready entry. A ready entry waits for at most 127 segments and 32,516 R handshakes, and a segment's beats are no longer split by another segment, which the interface specification now states. An entry whose data lands after the scan has gone by still waits behind younger entries, for at most one round (known issues).
+     - The pick scans from the last winner, which keeps it until its last beat, so the scan start never passes a ready entry. A ready entry waits for at most 127 segments picked after it (131 at the R port, with the four beats already picked) and 32,516 R handshakes, and a segment's beats are no longer split by another segment, which the interface specification now states. An entry whose data lands after the scan has gone by still waits behind younger entries, for at most one round (known issues).
      - ingress_rd bench (both builds). With the old pick full_lines and narrow_mix failed the segment rule and rready_periodic stopped on the 127-segment assertion, and with that assertion off every test of the bench failed the segment rule. Also the assertions pick_wait_runs and pick_wait_beats, cover point cov_pick_past_older, formal_ingress_rd_order and formal_ingress_rd_free
    * - 40
      - Large build, PHY low or bring-up. Port 2's 16 writes to PC 8 take every pool line of lane 0. A write head of port 0 to PC 0, whose queue has room, has a credit in every cycle but no pool offer, so it counts 32 misses and turns urgent, against the plan's sentence that a PHY stall makes no head urgent. Reads then fill PC 0, and once the PHY is back a write to the empty PC 16 of the same lane waits until PC 0 frees an entry.

@@ -58,7 +58,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - A burst that is both malformed and aimed at another host's extent is logged as a protocol error only.
      - The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe.
    * - A read segment whose data lands after the R pick has passed its slot waits for a round of the other ready segments, also behind younger ones.
-     - The pick rotates from the last winner, which bounds every wait at 127 segments after the pick and 32,516 R handshakes but is not oldest first (the segment count at the R port is listed below). In late_line of the tracker bench a full-line read that landed last waited 7,997 R beats behind 125 narrow segments of 64 beats, where the pick from the youngest allocation sent it at once, inside another segment. With full-line reads a round is at most one beat per ready entry, and the small build's p99 figures moved by one or two cycles. Its perf_full p99 went from 146 against 144 cycles (+1.4%) to 148 against 142 (+4.2%), and the 0.4 point of refresh_spread_p99 from 17.0% to 18.2% above refresh off (listed above).
+     - The pick rotates from the last winner, which bounds every wait at 127 segments picked after it, 131 sent at the R port, and 32,516 R handshakes, but is not oldest first. In late_line of the tracker bench a full-line read that landed last waited 7,997 R beats behind 125 narrow segments of 64 beats, where the pick from the youngest allocation sent it at once, inside another segment. With full-line reads a round is at most one beat per ready entry, and the small build's p99 figures moved by one or two cycles. Its perf_full p99 went from 146 against 144 cycles (+1.4%) to 148 against 142 (+4.2%), and the 0.4 point of refresh_spread_p99 from 17.0% to 18.2% above refresh off (listed above).
    * - At or below the low watermark, with no read eligible or the write pool nearly full, the write mode can change every cycle.
      - The batching rule is followed as written. Both the switch to writes and the return to reads then hold at once, so the mode register alternates until one condition clears. Only the mode register shows it, because no write can issue in that state or the lane is taking writes anyway.
    * - The rebalancer walk bench sees the visit timing of the small build only as the absence of every output, and its random test rarely drops a reporting visit at its choice or slot count.
