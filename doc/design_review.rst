@@ -237,7 +237,7 @@ against the RTL of that time. The last column names what covers it now.
    * - 39
      - The R pick scanned from just past the youngest allocation, and the allocator skips occupied slots, so it can pass an entry that is ready and waiting, such as a run of ready segments in front of the only free slot. The entry then waits behind everything allocated since, and it can be passed again on a later lap. The bound we could show was 128 x 127 / 2 segments (2,080,768 beats), because the slot that each pass lands in stays occupied until the entry is sent. In the tracker bench with a periodic RREADY, one entry waited through more than 127 other segments by cycle 623.
      - medium
-     - The pick scans from the last winner, which keeps it until its last beat, so the scan start never passes a ready entry. A ready entry waits for at most 127 segments and 32,516 R handshakes, and a segment's beats are no longer split by another segment, which the interface specification now states. An entry whose data lands after the scan has gone by still waits behind younger entries, for at most one round (known issues).
+     - The pick scans from the last winner, which keeps it until its last beat, so the scan start never passes a ready entry. A ready entry waits for at most 127 segments picked after it (131 at the R port, with the four beats already picked) and 32,516 R handshakes, and a segment's beats are no longer split by another segment, which the interface specification now states. An entry whose data lands after the scan has gone by still waits behind younger entries, for at most one round (known issues).
      - ingress_rd bench (both builds). With the old pick full_lines and narrow_mix failed the segment rule and rready_periodic stopped on the 127-segment assertion, and with that assertion off every test of the bench failed the segment rule. Also the assertions pick_wait_runs and pick_wait_beats, cover point cov_pick_past_older, formal_ingress_rd_order and formal_ingress_rd_free
    * - 40
      - Large build, PHY low or bring-up. Port 2's 16 writes to PC 8 take every pool line of lane 0. A write head of port 0 to PC 0, whose queue has room, has a credit in every cycle but no pool offer, so it counts 32 misses and turns urgent, against the plan's sentence that a PHY stall makes no head urgent. Reads then fill PC 0, and once the PHY is back a write to the empty PC 16 of the same lane waits until PC 0 frees an entry.
@@ -253,7 +253,7 @@ against the RTL of that time. The last column names what covers it now.
      - The plan said a segment of a legal burst that reaches memory has at most 64 beats. A FIXED read of ARSIZE 6 and ARLEN 255 is not among the refused bursts, keeps every beat in one line and is one segment of 256 beats, so a wait bound built on 64 beats would fail on it.
      - low
      - The plan now says so. The bound of the specification and the tracker checker already count 256 beats per entry.
-     - Assertion pick_wait_beats. No test sends a FIXED read longer than 16 beats (known issues)
+     - Assertion pick_wait_beats, the FIXED tests of the ingress_rd bench and fixed_long_read
    * - 43
      - Large build. Port 2 fills PC 8 with 16 writes, which take every pool line of lane 0, and PC 8 enters a forced refresh. Port 0's write line to the empty PC 0 is the only line in flight, and software makes an OWNER write. The line waits for a pool line for tRFCab and more, although the specification promised completion by the 8th access cycle when every line in flight goes to a PC with an empty queue.
      - low
