@@ -105,8 +105,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - router_mig_read_pass hits ``c_pass_mig_read`` (4 times in each build on its seed) with a layout made for it. Offset 0 of every moving bucket is alone on a PC that port 1 holds full with one write in flight at a time, and tWR is raised to 40. No other test hits the point, because the engine keeps at most 4 lines of a bucket in flight and random traffic seldom blocks one copy read at a full PC while the next targets another PC. The architecture lets up to three copy reads pass one that waits, but on seeds 1 to 8 of the small build one or two did, because the later copy reads reached the router only after the waiting one was queued. The test reads a pass from B counts and column commands and takes it that a queue entry leaves at most 3 cycles before its command appears, which neither the specification nor the architecture gives. It missed one pass of four on two of those seeds (a REFpb held the passing read), so it requires a pass in only half of the buckets.
    * - A migration line waits long behind a PC held full.
      - Each copy's fence waits for the requests in flight before it, and with one PC full the large build took about 500 cycles per line in router_hot_mig until the hot traffic was cut. No figure of the requirements bounds it, and the rate cap is met.
-   * - The last two-core CI run took 147.4 minutes, past the 120-minute limit and the half hour it aims at.
-     - The run on 2026-12-20 at commit b8eb283 took 8,846 s with ``taskset -c 0,1``: make test 112.0 minutes (the large-build top-level benches 58.8, the large migration benches 22.7, the small-build top-level benches 14.4), mutants 22.5 and formal 7.5. The other six cores ran a layout, ``make gate`` and a mutant run at the same time. The large migration benches, whose tests changed little since the run before, took twice their 11.2 minutes of that run (70.1 minutes in all), so most of the rise is the load of that machine, but the suite also grew by the router and read tracker benches and the three reset tests of the Reset section (about 14 minutes of CPU). It must be measured again on a quiet machine, and cut down if it stays over the limit. The run failed two checks that were fixed after it and re-run alone: small migration_live compared 275 read beats against its floor of 300, because the single-stack build runs no migration and its traffic was short, and mutant row 13 named a line of ``rtl/hbc_pkg.sv`` that the refresh timer change had moved.
+   * - The last two-core CI run took 144.8 minutes, past the 120-minute limit and the half hour it aims at.
+     - The run on 2026-12-20 at commit 2944346 took 8,687 s with ``taskset -c 0,1`` and passed every check (506 passed, 0 failed): make test 98.4 minutes (the large-build top-level benches 46.6, of which about 14 are their build, the large migration benches 25.2, the small-build top-level benches 15.1), mutants 35.1 and formal 7.3. A layout on four cores and six helper builds and test runs on the other two shared the machine, and the mutant run, which builds a copy of a bench per row, took 2,105 s against 876 s in a run on a less loaded machine, so part of the figure is the load. The run before, at commit b8eb283 on a similarly loaded machine, took 8,846 s. Work on the build of the top-level benches and on the order of their tests is meant to cut the suite's own time, and it must be measured again on a quiet machine.
    * - The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads.
      - Larger models did not finish in five minutes. ``model/README.md`` lists what each leaves out.
    * - In the small build's migration tests but one, buckets 60 to 63 stand as spare entries that hosts never touch.

@@ -104,8 +104,8 @@ counted.
 | PC scheduler with refresh slice, worst setup slack at 400 MHz | 0 or more | +693.6 ps | `make synth-pc` |
 | line and branch coverage of `rtl/` | 90% or more | 572 of 574 line points (99.7%), 766 of 768 branch points (99.7%) | `make coverage` |
 | cover points hit, none counted in reset | every one | 69 of 69 in the test plan, from the data of the CI run below | `make coverage` |
-| formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 449 s on 2 cores in the CI run below | `make formal` |
-| mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 876 s on 2 cores in the CI run below | `make mutants` |
+| formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 438 s on 2 cores in the CI run below | `make formal` |
+| mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 2,105 s on 2 cores in the CI run below | `make mutants` |
 | refresh tick generator, laid out | routed, no DRC, no negative slack | 869 cells, 103 um², setup +758 ps WC and +1,167 ps BC, hold +59 ps WC and +27 ps BC, 0 DRC, 0 unrouted (recorded) | `make pnr UNIT=refresh_tick`, `make pnr-report` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps; RTL before the R pick change, not laid out again | `make pnr UNIT=ingress_rd` |
 | ingress write path, laid out | as above | 55,165 cells, 7,271 um², setup +484 ps WC and +1,119 ps BC, hold +81 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=ingress_wr` with the pin settings of `doc/layout.rst` |
@@ -119,8 +119,7 @@ counted.
 | small build netlist, one top-level test | passes | one_pc_single passes on the 551,960-cell netlist with its clock gates (1,307 cycles in 4.8 s, after a 22.0-minute, 4.2 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,973,786 (the ingress 98,994 per port, the PC scheduler 10,834 per PC in this flow's mapping, the stack router 83,434 per stack, the register block 70,213) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +406.8 ps (stack router), before the router's urgent write rule, with which `bash syn/synth_unit.sh <folder> large hbc_stack_router` gives the router 83,851 cells and +394.3 ps | `make synth` |
-| `bash .ci/run` on a clean clone, 8 cores | about 30 minutes | 22.2 minutes at commit e3f21aa (274 passed, 0 failed), not measured again since | `bash .ci/run` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 147.4 minutes on 2026-12-20 at commit b8eb283 (504 passed, 2 failed, 4 known failures run), missed, listed, of which make test 112.0 minutes, formal 449 s and mutants 1,350 s; the two failures (small migration_live's compared-beat floor and mutant row 13's line) were fixed after it and re-run alone | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 144.8 minutes on 2026-12-20 at commit 2944346 (506 passed, 0 failed, 4 known failures run), missed, listed, of which make test 98.4 minutes, mutants 2,105 s and formal 438 s, while a layout and six test and build runs shared the other six cores | `bash .ci/run` |
 
 A layout marked recorded has its reports in `syn/pnr/records`, and `make pnr-report` checks it
 against the current RTL. The other layout rows were made before records were kept, their build
@@ -147,6 +146,6 @@ Every missed target, listed failing test and open weakness is given with its rea
 - the small build sustains R 0.735 to 0.741 and W 0.367 to 0.370 beats per cycle per port with
   idle row close, against 0.9 and 0.45, after the router window and idle row close were built and a
   deeper window was tried (`make test`),
-- CI took 147.4 minutes on two cores of a loaded machine, against the 120-minute limit and the
+- CI took 144.8 minutes on two cores of a loaded machine, against the 120-minute limit and the
   half hour it aims at,
 - not every unit has a finished layout yet, so release 1.0 is not declared (`make pnr-report`).
