@@ -48,9 +48,10 @@ module hbc_stack_router_chk
   //
   // A write head becomes urgent in the cycle after its PC has had a credit in URGENT_MISSES cycles
   // without admitting it, which takes at most URGENT_MISSES * (CREDIT_GAP + 1) cycles. Its lane
-  // then serves urgent heads only, and the holder keeps the lane until it is admitted, so the pool
-  // offer stays up once it is up and the holder asks its PC in every cycle with a credit. The
-  // holder is admitted within
+  // then serves urgent heads only. The lane's priority moves only when a pool entry is taken, so
+  // before the holder is admitted the grant can pass only to an urgent head above the last winner,
+  // and while a holder waits the pool offer stays up once it is up and the holder asks its PC in
+  // every cycle with a credit. The holder is admitted within
   //   S = POOL_GAP + (NUM_CH / 2 + 1) * (CREDIT_GAP + 1)
   // cycles, because at most NUM_CH / 2 reads go first. Before an urgent head gets its turn, each
   // other writer can be admitted once and can take the lane from the holder once, when it becomes
