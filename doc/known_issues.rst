@@ -38,7 +38,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - Some top-level tests compare no read data, and the measurement tests compare little.
      - counters, idle_close_refresh_off, refresh_round_robin and the six sched tests read only lines that they never wrote, so the transaction-level model checks their responses but no data, and their minimum of compared beats is 0. In the small build they read 17 to 622 such beats each. The measurement tests read random lines that their writes seldom reach, and in the small build compared 3 (router_hot_pc) to 14 (refresh_spread) of 24,000 to 60,000 read beats. Writing every line before it is read would change the bank states that the order tests set up and the load that the measurements set, so it was not done.
    * - The transaction-level model takes a burst accepted before an EXTENT or OWNER write completes as decoded with the old tables, unless its handshake is in the cycle of the write.
-     - The interface specification lets such a burst be decoded with either value, because it can wait in the AR or AW queue past the write. The model also revokes a burst in flight only when its address becomes illegal, not when its extent entry comes to name another device granule of the same port, which the line check at the ingress exit revokes as well. Both make the model stricter than the specification, so a test could fail on a correct design but not pass a wrong one. router_hot_fence keeps port 1 idle when its granule comes back for this reason.
+     - The interface specification lets such a burst be decoded with either value, because it can wait in the AR or AW queue past the write. The model also revokes a burst in flight only when its address becomes illegal, not when its extent entry comes to name another device granule of the same port, which the line check at the ingress exit revokes as well. Both make the model stricter than the specification, so a test could fail on a correct design but not pass a wrong one. router_hot_fence keeps port 1 idle when its granule comes back for this reason, and fence_full_pool sends the new owner's bursts only from the completion on.
    * - Mutant row 9 is waived.
      - It changes only the reset value of the read tracker's ``id_q``, which is read only behind its entry's valid bit, so no simulation can see it. Its eqy proof did not finish one partition in 11 minutes, and the Yosys equivalence passes did not finish their first structural step on the read path in 10 minutes, so it is not claimed as equivalent. It is one of the two waivers the requirements allow.
    * - The four scheduler rows of the mutant table were drawn on the changed RTL with the shares of the RTL before the change.
@@ -46,19 +46,19 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - Equivalent mutants are proved with the equivalence passes of Yosys and a SymbiYosys miter, not with eqy or mcy, which the requirements name.
      - eqy cut the register block into 8,549 partitions and needed about 36 minutes per proof on one core, so rows 33 and 34 could not be proved in CI with it. The passes that eqy itself builds on prove them in 64 to 95 s per build. Row 32 holds only in the block, so its miter assumes that every table entry's stack is below NUM_STACKS, which bound checker assertions check in simulation only (with PWDATA held from the setup to the access phase, as APB requires and ``a_pwdata_after_setup`` checks). The miter's lemmas name the map's stage registers, so a rename in the RTL breaks it until it is updated.
    * - Not every unit has a finished layout on the current RTL, so ``make pnr-report`` fails and release 1.0 is not declared.
-     - ``make pnr-report`` reads the layout records in ``syn/pnr/records`` and fails every layout of ``syn/pnr/units.txt`` that has no record or whose record no longer matches the RTL. The refresh tick generator, the PC scheduler and the register decode, control, regions and isolation sub-blocks have current records. The APB sub-block's record, laid out at commit 9fd714a, went stale with the port check of an OWNER write and is to be laid out again. Layouts made before records were kept stayed in the build folder of the machine that made them, which was not kept, so the ingress read and write paths, the rebalancer, the data lane, the address map's read pipeline, the migration engine and the register tables sub-block have figures in ``doc/layout.rst`` but no record, and are to be laid out again. Of these the ingress read path (R pick from the last winner), the rebalancer (start check of review row 22) and the migration engine (the budget in its start check) have changed since. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window and the urgent write rule (83,851 cells large) is to be laid out at the small build's 16 PCs (44,330 cells). A layout takes from a few minutes to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
+     - ``make pnr-report`` reads the layout records in ``syn/pnr/records`` and fails every layout of ``syn/pnr/units.txt`` that has no record or whose record no longer matches the RTL. The refresh tick generator, the PC scheduler and the register decode, control, regions, isolation and tables sub-blocks have current records. The APB sub-block's record, laid out at commit 9fd714a, went stale with the port check of an OWNER write and is to be laid out again. Layouts made before records were kept stayed in the build folder of the machine that made them, which was not kept, so the ingress read and write paths, the rebalancer, the data lane, the address map's read pipeline and the migration engine have figures in ``doc/layout.rst`` but no record, and are to be laid out again. Of these the ingress read path (R pick from the last winner), the rebalancer (start check of review row 22) and the migration engine (the budget in its start check) have changed since. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window and the urgent write rule (83,851 cells large) is to be laid out at the small build's 16 PCs (44,330 cells). A layout takes from a few minutes to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
    * - The gate-level run in Verilator is two-valued.
      - Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run.
    * - The migration map pipeline has no swap tail.
      - A request that read its entries in the cycle before the swap leaves with the old current entry. This is safe only because the engine never has a copy request in the map at a swap, so the re-read of the migration pipeline is not tested.
    * - A REGION_CFG write that disables a region waits for the lines in flight of every port and every region, not only for those of the region it disables, and holds every ingress exit meanwhile.
      - The disable uses the fence of the extent and owner writes, which counts lines in flight per port and not per region, so that the change stays small. A disable under load therefore pauses the other hosts' lines for as long as the wait, like an EXTENT or OWNER write. A disable of MIG_REGION during a migration waits too before it is refused.
-   * - An EXTENT or OWNER write, and a REGION_CFG write that disables a region, have no bound on their PREADY wait once PC queues are loaded, and wait as long as a PHY is down if a line in flight targets a full queue.
-     - The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 8 cycles in the large build and 7 in the small one (CI run at commit e126dc7). region_disable_rewrite measured up to 37 cycles in the large build and 38 in the small one for a disable behind one PC's full queue. The wait is what makes the write safe, because a line checked against the old value that is still short of its PC queue would otherwise meet the new owner's requests out of order, or be placed by a mix of old and new region values, and a line cannot reach a full queue while its PHY is down. A bounded wait with an error response would leave software unable to tell when the granule or region is safe to reuse. So software must not make these writes while it holds a PHY down with host traffic queued, and a bus watchdog must allow for a forced refresh (tRFCab plus the queue's drain) when queues are loaded.
+   * - An EXTENT or OWNER write, and a REGION_CFG write that disables a region, have no bound on their PREADY wait once PC queues are loaded or a write line in flight finds its lane's write pool full, and wait as long as a PHY is down if a line in flight targets a full queue.
+     - The fence waits until every line already past an ingress exit is in its PC queue. fence_loaded measured up to 8 cycles in the large build and 7 in the small one (CI run at commit e126dc7). region_disable_rewrite measured up to 37 cycles in the large build and 38 in the small one for a disable behind one PC's full queue. fence_full_pool measured 836 to 872 cycles in the large build for a write line to an empty PC whose lane's pool another PC held through a forced refresh with tRFCab at 900 (seeds 316 to 318), and each write completed 3 cycles after the last data beat of the lane's first WR, which frees a pool line. The small build cannot fill a lane's pool while one of its PCs is empty. The wait is what makes the write safe, because a line checked against the old value that is still short of its PC queue would otherwise meet the new owner's requests out of order, or be placed by a mix of old and new region values, and a line cannot reach a full queue while its PHY is down. A bounded wait with an error response would leave software unable to tell when the granule or region is safe to reuse. So software must not make these writes while it holds a PHY down with host traffic queued, and a bus watchdog must allow for a forced refresh (tRFCab plus the queue's drain) when queues are loaded.
    * - A burst that is both malformed and aimed at another host's extent is logged as a protocol error only.
      - The decoder checks the protocol first, so the burst gets SLVERR and does not count in CNT_ISO_ERR. No data moves either way, but isolation monitoring does not see such a probe.
    * - A read segment whose data lands after the R pick has passed its slot waits for a round of the other ready segments, also behind younger ones.
-     - The pick rotates from the last winner, which bounds every wait at 127 segments after the pick and 32,516 R handshakes but is not oldest first (the segment count at the R port is listed below). In late_line of the tracker bench a full-line read that landed last waited 7,997 R beats behind 125 narrow segments of 64 beats, where the pick from the youngest allocation sent it at once, inside another segment. With full-line reads a round is at most one beat per ready entry, and the small build's p99 figures moved by one or two cycles. Its perf_full p99 went from 146 against 144 cycles (+1.4%) to 148 against 142 (+4.2%), and the 0.4 point of refresh_spread_p99 from 17.0% to 18.2% above refresh off (listed above).
+     - The pick rotates from the last winner, which bounds every wait at 127 segments picked after it, 131 sent at the R port, and 32,516 R handshakes, but is not oldest first. In late_line of the tracker bench a full-line read that landed last waited 7,997 R beats behind 125 narrow segments of 64 beats, where the pick from the youngest allocation sent it at once, inside another segment. With full-line reads a round is at most one beat per ready entry, and the small build's p99 figures moved by one or two cycles. Its perf_full p99 went from 146 against 144 cycles (+1.4%) to 148 against 142 (+4.2%), and the 0.4 point of refresh_spread_p99 from 17.0% to 18.2% above refresh off (listed above).
    * - At or below the low watermark, with no read eligible or the write pool nearly full, the write mode can change every cycle.
      - The batching rule is followed as written. Both the switch to writes and the return to reads then hold at once, so the mode register alternates until one condition clears. Only the mode register shows it, because no write can issue in that state or the lane is taking writes anyway.
    * - The rebalancer walk bench sees the visit timing of the small build only as the absence of every output, and its random test rarely drops a reporting visit at its choice or slot count.
@@ -99,16 +99,14 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - The head counts the cycles in which its PC has a credit, and a PC with room in its queue keeps its credits while the 16 pool lines of its lane are taken by writes to the lane's other PCs. The urgent head then holds the lane. If reads fill its own PC meanwhile, a write to an empty PC of the same lane waits until that PC frees an entry, which its column commands bound once the PHY is back. Counting only cycles with a pool offer as well would avoid it, but in a lane whose pool is refilled as fast as it drains a head could then lose every chance without counting, which is the wait the rule removes, so the count is kept as it is. The small build cannot reach the case, because its 16 pool lines equal the two 8-entry queues of a lane. router_large_urgent_full_pool runs it in the router testbench, with PC 0's first free entry 12 and 300 cycles after the stall. In both runs the urgent write was admitted one cycle after PC 0 freed that entry, and the write to the empty PC 16 one cycle after it, although it had had a pool line and a credit at its PC for 11 and 299 cycles. In the 300-cycle run the writes to the lane's other PCs turned urgent and each took the lane from the holder once, which the rule allows. The order in which the lane arbiter ranks the write channels is not given, so whether a write that turns urgent behind the holder takes the lane from it is not fixed by the documents, and the test accepts either. The whole block does not run the case.
    * - No test sends a FIXED write longer than 16 beats, and FIXED reads of 17 to 256 beats run in the read tracker bench and in one top-level test only.
      - AXI4 limits FIXED bursts to 16 beats, and the block takes longer ones as one segment of up to 256 beats in one line. The interface specification gives this only by leaving such bursts out of its list of protocol errors, and the architecture states the 256-beat segment. The tracker bench sends FIXED reads of every length up to 256 alone, behind and among other segments and in random traffic, and fixed_long_read sends them at every size through the whole block. The top-level random traffic and bursts_directed still draw FIXED lengths of 1 to 16, so a long FIXED write and long FIXED reads under random top-level traffic are not run. The closest wait to the beat bound was 32,377 of its 32,516 R beats (fixed_late_line).
-   * - A read segment can wait behind more than 127 other segments at the R port.
-     - fixed_long_late of the tracker bench fails on it in both builds. Responses and order in the interface specification allows at most 127 other segments between the cycle a segment becomes ready and its first beat, and 7 segments of that test waited behind 128 to 130, counted from four cycles after their data landed. In one case the line 0x3b6da4 landed in entry 61 at cycle 52,195, just after the previous segment of that entry had been picked. The last beats of the previous segments of entries 60 and 61 were still in the R output queue and left at 52,200 and 52,201, and then every other entry sent one segment before the line's first beat at 58,573, so 129 other segments went ahead of it. The architecture's R pick bounds the wait at one segment of each of the other 127 entries after the pick, and counts the up to four beats already picked into the R pipeline and queue in the beat bound of 32,516, but not in the segment bound, where they can add up to four segments. The beat bound held in every test. Either the specification's segment bound or the pick has to change, and neither was done while the RTL is frozen. With FIXED lengths of 1 to 16 the same knobs passed (at most 99 segments), because the tracker seldom fills.
    * - The router window tests separate the window from in-order service by a few percent.
      - Under a lasting overload of one PC a channel's long-run rate is fixed by its share of that PC, so router_hot_pc holds the PC full with writes and checks only the reads of other PCs against a bound from the window rule and a round-robin wait. In-order service missed it by a few percent (0.83 to 0.91 of the reference), and one port reached 0.92 of the reference against 0.99 for the other. router_hot_mig does not assert that a pass happened, which the cover points of the router checker show in ``make coverage`` only. The model handles EXTENT and OWNER writes that revoke, so router_hot_fence lets a port go idle before its granule comes back.
    * - Only a directed test makes the migration engine's copy read pass a blocked head in the router, and its check of the pass rests on a timing the ports do not show.
      - router_mig_read_pass hits ``c_pass_mig_read`` (4 times in each build on its seed) with a layout made for it. Offset 0 of every moving bucket is alone on a PC that port 1 holds full with one write in flight at a time, and tWR is raised to 40. No other test hits the point, because the engine keeps at most 4 lines of a bucket in flight and random traffic seldom blocks one copy read at a full PC while the next targets another PC. The architecture lets up to three copy reads pass one that waits, but on seeds 1 to 8 of the small build one or two did, because the later copy reads reached the router only after the waiting one was queued. The test reads a pass from B counts and column commands and takes it that a queue entry leaves at most 3 cycles before its command appears, which neither the specification nor the architecture gives. It missed one pass of four on two of those seeds (a REFpb held the passing read), so it requires a pass in only half of the buckets.
    * - A migration line waits long behind a PC held full.
      - Each copy's fence waits for the requests in flight before it, and with one PC full the large build took about 500 cycles per line in router_hot_mig until the hot traffic was cut. No figure of the requirements bounds it, and the rate cap is met.
-   * - The last two-core CI run took 147.4 minutes, past the 120-minute limit and the half hour it aims at.
-     - The run on 2026-12-20 at commit b8eb283 took 8,846 s with ``taskset -c 0,1``: make test 112.0 minutes (the large-build top-level benches 58.8, the large migration benches 22.7, the small-build top-level benches 14.4), mutants 22.5 and formal 7.5. The other six cores ran a layout, ``make gate`` and a mutant run at the same time. The large migration benches, whose tests changed little since the run before, took twice their 11.2 minutes of that run (70.1 minutes in all), so most of the rise is the load of that machine, but the suite also grew by the router and read tracker benches and the three reset tests of the Reset section (about 14 minutes of CPU). It must be measured again on a quiet machine, and cut down if it stays over the limit. The run failed two checks that were fixed after it and re-run alone: small migration_live compared 275 read beats against its floor of 300, because the single-stack build runs no migration and its traffic was short, and mutant row 13 named a line of ``rtl/hbc_pkg.sv`` that the refresh timer change had moved.
+   * - The last two-core CI run took 144.8 minutes, past the 120-minute limit and the half hour it aims at.
+     - The run on 2026-12-20 at commit 2944346 took 8,687 s with ``taskset -c 0,1`` and passed every check (506 passed, 0 failed): make test 98.4 minutes (the large-build top-level benches 46.6, of which about 14 are their build, the large migration benches 25.2, the small-build top-level benches 15.1), mutants 35.1 and formal 7.3. A layout on four cores and six helper builds and test runs on the other two shared the machine, and the mutant run, which builds a copy of a bench per row, took 2,105 s against 876 s in a run on a less loaded machine, so part of the figure is the load. The run before, at commit b8eb283 on a similarly loaded machine, took 8,846 s. Work on the build of the top-level benches and on the order of their tests is meant to cut the suite's own time, and it must be measured again on a quiet machine.
    * - The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads.
      - Larger models did not finish in five minutes. ``model/README.md`` lists what each leaves out.
    * - In the small build's migration tests but one, buckets 60 to 63 stand as spare entries that hosts never touch.

@@ -147,9 +147,10 @@ that they never wrote (see ``doc/known_issues.rst``).
        field kept while a write's W beats are held and while a read waits for tracker entries
        (DECERR, nothing written, CNT_ISO_ERR, the error log, the old data read back)
    * - extent and owner write fence
-     - isolation_reassign, fence_loaded
+     - isolation_reassign, fence_loaded, fence_full_pool
      - PREADY low only in fenced writes, at most 7 wait cycles behind lines to idle PCs, completion with
-       a host's R and B held
+       a host's R and B held, and completion behind a full write pool once a pool line is free
+       (Outcomes where requests meet)
    * - lines outside every region, region disable under traffic
      - region_miss, region_disable_live
      - DECERR per line, CNT_REGION_ERR
@@ -421,6 +422,14 @@ written in each test from the rule of the interface specification.
        the first command after the return starts must last the new value from n + 2 and at least the
        smaller value at n + 1, in the test and in the HBM model. Each register needs a raise whose
        spacing started at n + 2 and was held by the new value, and some spacing must start at n + 1
+   * - an EXTENT or OWNER write while a write line in flight waits for its lane's write pool
+       (Extent and owner writes)
+     - fence_full_pool (``dv/top``, large build)
+     - completion after the lane's first WR and by the 8th cycle after the edge at which its last
+       data beat is sampled, the line's B OKAY and after that WR, and a read through the new path
+       at the completion that returns the line's data. Bursts of the old port through the revoked
+       entry with their handshake in the access phase get DECERR and write nothing, those through
+       an entry the write leaves legal pass, and every line written reads back with its last value
    * - bits outside the fields and the build's field widths (Register map)
      - field_bits (``dv/regs``)
      - all-ones writes to REGION_BASE, REGION_STACK_BASE and EXTENT, sizes 0 and 31 of a disabled
@@ -467,6 +476,22 @@ counter_error_edge run the same seed and stimulus several times in new benches a
 the register reads and their parity. Both check that the replays agree (the column commands of
 every run in end_edges, the handshake edge in counter_error_edge). In both builds the migration
 of the disabled region issued no column command, so its w comes before the PCs leave their recovery.
+
+fence_full_pool makes two OWNER and two EXTENT writes, each with the full-pool case of finding 43
+of the design review set up at the ports. Both refresh limits are 1, so every tick forces a REFab
+on every PC, with tRFCab at 900 and REF_TREFI at 2,400. After the REFab of one PC of a lane, one
+port sends 16 writes to it (12 lines, four of them written twice), and their 16 B show that they
+hold the lane's 16 pool lines, because a read-back of every earlier write left the pool empty and
+no WR of the lane comes before the setup phase. Another port then has one write line in flight to an empty
+PC of the same lane when the fenced write is made. The bound of 8 cycles is the one of the case
+with free pools, counted from the moment the first pool line is free again. On seeds 316 to 318
+every write waited 836 to 872 cycles and completed 9 cycles after the lane's first WR and 3 after
+the edge at which its last data beat was sampled.
+
+The small build cannot reach the case. A lane there serves two PCs with 8-entry queues, and a pool
+line is held only from a write's admission to its PC queue until its WR data has been sent. While
+one PC of the lane has an empty queue, the pool therefore holds at most the other PC's 8 queued
+writes and the few whose data is still being sent, short of its 16 lines.
 
 Some rules of the interface specification are checked in part or not at all.
 
@@ -811,9 +836,14 @@ on R.
      - the wait bound
 
 fixed_late_line waited 32,377 R beats of 127 segments against the bound of 32,516, and the rotation
-gave at least 30,585 beats of 120 segments. fixed_long_late fails the segment bound in both builds,
-with 128 to 130 other segments in 7 waits (``doc/known_issues.rst``). With FIXED lengths of 1 to 16
-and 1 to 64 its knobs passed, with at most 99 and 121 segments, because the tracker seldom filled.
+gave at least 30,585 beats of 120 segments. fixed_long_late first ran against a bound of 127
+segments, which the specification gave then, and failed it in both builds with 128 to 130 other
+segments in 7 waits. In one of them the line 0x3b6da4 landed in entry 61 just after the previous
+segment of that entry had been picked, the last beats of the previous segments of entries 60 and 61
+were still in the R output queue, and then every other entry sent one segment. The bound had left
+out the up to four segments already picked into the R output path, which its beat bound counted,
+so the specification now gives 131 segments and the test checks that. With FIXED lengths of 1 to 16
+and 1 to 64 its knobs gave at most 99 and 121 segments, because the tracker seldom filled.
 Each check of these tests failed on a copy of the bench with its expected value broken (a bound of
 32,000 beats or 126 segments, other data, RLAST or RRESP on FIXED beats past the sixteenth, one more
 line request per long FIXED burst, 130 bursts taken, ARREADY expected high, a rotation floor one
