@@ -270,7 +270,7 @@ against the RTL of that time. The last column names what covers it now.
      - Large build. Region 0 is disabled with its TABLE at stack 0 slots 0 to 63 under a budget of 100, its REGION_SHARE is lowered to 32, and it is enabled. With stack 0 hot the rebalancer moves entries 0 to 3 and writes entries 4 to 63 as they stand. A check of every entry against the budget refused the start with code 3 at s + 66, and every later visit made the same choice and was refused again, where the plan said that the rebalancer never sees code 3.
      - medium
      - Only an entry that differs from the current entry of the same index is compared with the budget, as code 2 treats entries. These are the buckets that move. The rebalancer's moved entries lie below the target's budget, which cannot change while the region is enabled, so its starts are never refused with code 3, which the specification now states.
-     - unmoved_past_budget (``dv/mig``, both builds), which a copy that compared every entry failed in both builds, and start_past_budget (``dv/top_mig``, large build), a rebalancer start taken with 16 entries of stack 0 past a budget of 16
+     - unmoved_past_budget (``dv/mig``, both builds) and start_past_budget (``dv/top_mig``, large build), a rebalancer start taken with 16 entries of stack 0 past a budget of 16. A copy of the engine that compared every entry failed both
    * - 46
      - STAGING[0] moves to slot 100 past a budget of 64, written under another MIG_REGION, and STAGING[40] and STAGING[41] share a slot. The plan said that the lowest code wins, but the specification did not rank the codes, and refuse_both raised codes 1 and 2 on one entry, so an engine that kept the first failure it found (code 3 here) passed every listed test.
      - low
@@ -280,7 +280,7 @@ against the RTL of that time. The last column names what covers it now.
      - The plan gave the engine a new budget input wired through hbc_regs and hbc_top. The engine bench, which builds hbc_migrate alone, would leave it at 0 or at a value drawn from the seed, so every start would be refused with code 3, and the formal harness would leave it free, so its two-entry opening could fail. It duplicates ``cfg_region_stack``, which the engine already takes.
      - low
      - No new port. The engine reads the budgets of ``cfg_region_stack[cfg_mig_region]``, which the bench and the harness already drive (the harness with budget 65), and hbc_regs and hbc_top are unchanged by this part. The bench predicts code 3 from the budgets it drives.
-     - every ``dv/mig`` test, and the four migration tasks of ``make formal`` run on their own with SymbiYosys
+     - every ``dv/mig`` test, among them refuse_past_budget, where every other region has budget 128, and start_past_budget (``dv/top_mig``, both builds), where MIG_REGION moves from a region with budget 128 to one with 96 after STAGING is written. On the RTL before the change refuse_past_budget failed in both builds and start_past_budget in the small build. Also the four migration tasks of ``make formal``, run on their own with SymbiYosys
    * - 48
      - Small build, port 0 with a line in flight, and OWNER[d] = 0x8000_0002. The plan checked the port in hbc_regs_apb from the PWDATA of the access phase, which adds a path from PWDATA to PSLVERR and to the owner write enable and departs from the architecture's rule that data checks are made and registered in the setup phase. It did not say whether PREADY is held for a refused OWNER write.
      - low
@@ -290,4 +290,4 @@ against the RTL of that time. The last column names what covers it now.
      - The register map, Refused writes, the C header, field_bits, the test plan row of budget_at_write and the known issues still described a small-build OWNER write naming port 2 or 3 as taken, and the budget as checked only by the entry's write.
      - low
      - Updated with the change. field_bits now expects PSLVERR and an unchanged entry for ports 2 and 3 in the small build, with bit 31 set and clear. The header has HBC_MIG_ERROR_PAST_BUDGET, and the known issues keep the TABLE entry that is checked only at its write and the refused write that clears valid.
-     - field_bits and header (``dv/regs``, both builds). field_bits failed in the small build on the RTL before the change, and header on a copy of the header with code 3 given as 2. Also registers (``dv/top``), whose register model refuses the same OWNER writes
+     - field_bits and header (``dv/regs``, both builds). field_bits failed in the small build on the RTL before the change, and header on a copy of the header with code 3 given as 2. Also registers (``dv/top``), whose register model refuses the same OWNER writes and which failed in the small build on the RTL before the change

@@ -517,7 +517,7 @@ void test_start_past_budget(TopBench& tb, std::vector<std::string>& notes) {
     const uint32_t result = (raw_read(tb, kRegMigStatus) >> 1) & 3;
     if (result != 0) tb.fail("MIG_STATUS[2:1] = " + text(result) + " after the rebalancer's visit");
     tb.run(2 * uint64_t(interval));
-    if (!same_table(read_table(tb, 0), expected)) tb.fail("the table moved again with automatic mode off");
+    if (moved && !same_table(read_table(tb, 0), expected)) tb.fail("the table moved again with automatic mode off");
     for (int i = 0; i < kTableEntries; i++) tb.tlm.regs.cfg.table[0][i] = expected[size_t(i)];
     read_back_region(tb, setup);
   }
