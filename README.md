@@ -114,7 +114,7 @@ counted.
 | data lane, laid out | as above | 29,547 cells and 13 macros, 5,512 um², setup +1,099 ps WC and +1,554 ps BC, hold +55 ps WC and +6 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=data_lane` with the pin settings of `doc/layout.rst` |
 | address map read pipeline, laid out | as above | 19,063 cells, 1,679 um², setup +777 ps WC and +1,407 ps BC, hold +97 ps WC and +45 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=addr_map PARAMS="HAS_DATA 0" FLOW_VARIANT=read CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` |
 | migration engine, laid out | as above | 35,766 cells (copy buffer in flops), 4,085 um², setup +925 ps WC and +1,655 ps BC, hold +84 ps WC and +30 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=migrate CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` and `CORE_UTILIZATION=30` |
-| register block sub-blocks, laid out | as above | decode 246 cells, APB 692 cells, control 7,414 cells (944 um², setup +686 ps WC and +1,142 ps BC, hold +84 ps WC and +38 ps BC), regions 8,347 cells (931 um², setup +689 ps WC and +1,086 ps BC, hold +104 ps WC and +47 ps BC), isolation 20,255 cells (2,279 um², setup +498 ps WC and +998 ps BC, hold +106 ps WC and +49 ps BC), tables 43,554 cells (5,053 um², setup +317 ps WC and +906 ps BC, hold +111 ps WC and +51 ps BC); each with 0 DRC and 0 unrouted, all six recorded | `make pnr UNIT=regs_<name>` with the settings of `syn/pnr/units.txt`, `make pnr-report` |
+| register block sub-blocks, laid out | as above | decode 246 cells, APB 692 cells (before the OWNER port check, so its record is stale), control 7,414 cells (944 um², setup +686 ps WC and +1,142 ps BC, hold +84 ps WC and +38 ps BC), regions 8,347 cells (931 um², setup +689 ps WC and +1,086 ps BC, hold +104 ps WC and +47 ps BC), isolation 20,255 cells (2,279 um², setup +498 ps WC and +998 ps BC, hold +106 ps WC and +49 ps BC), tables 43,554 cells (5,053 um², setup +317 ps WC and +906 ps BC, hold +111 ps WC and +51 ps BC); each with 0 DRC and 0 unrouted, all six recorded and five current | `make pnr UNIT=regs_<name>` with the settings of `syn/pnr/units.txt`, `make pnr-report` |
 | small build from X in Icarus, control outputs known after reset | every one | met (551,960 cells with 640 clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 551,960-cell netlist with its clock gates (1,307 cycles in 4.8 s, after a 22.0-minute, 4.2 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,973,786 (the ingress 98,994 per port, the PC scheduler 10,834 per PC in this flow's mapping, the stack router 83,434 per stack, the register block 70,213) | `make synth` |
