@@ -690,7 +690,7 @@ change at that edge.
 INT_STATUS bit 0 is set by every error, bit 1 when a migration completes, bit 2 when a start is
 refused, and bit 3 when the rebalancer leaves a region for lack of a free slot. ``irq`` is high while
 any bit of INT_STATUS and INT_ENABLE is set in both. It is registered, so a change of either at edge
-n shows on ``irq`` from edge n + 1.
+n changes ``irq`` at edge n + 1.
 
 A W1C write and new events can meet at the edge that ends the write's access phase. The write's
 clear is applied first and the new events are then added, so a set wins over a clear and no error or
@@ -761,7 +761,7 @@ The start check reads the 64 entries one per cycle. With e the edge that ends th
 the accepted MIG_CTRL write, the check ends at edge e + 67, and at edge s + 66 for the rebalancer's
 start in cycle s. MIG_STATUS[2:1] holds the result of the previous check (0 after reset) up to that
 edge and the new result from it. A refused start clears busy at the same edge, and INT_STATUS bit 2
-is set at the edge after it (e + 68 or s + 67), so ``irq`` follows from e + 69 or s + 68 when bit 2 is
+is set at the edge after it (e + 68 or s + 67), so ``irq`` changes at e + 69 or s + 68 when bit 2 is
 enabled. A STAGING, MIG_REGION or MIG_CTRL write after a refused software start is therefore refused
 if its access phase ends at edge e + 67 or earlier, and taken if it ends later. An accepted start
 keeps busy set. Where no bucket moves, because the staging table equals the current one or
