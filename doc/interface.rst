@@ -893,9 +893,11 @@ Under these rules a mixed code is never taken and every code is taken. The taken
 THERM_STATUS, and the stack's hot flag is updated from it in the same cycle. The flag sets when the
 code is above THERM_CTRL's threshold and clears when it is below the threshold minus the hysteresis
 (taken as 0 if negative). A code first sampled at edge n, with every bit changing together, is seen
-in the hot flag and THERM_STATUS from edge n + 4. Where the bits of a change are sampled at edges n
-and n + 1, the new values are seen from edge n + 4 or n + 5, and the old ones hold until then. The
-hot flag halves the stack's refresh tick period.
+in the hot flag and THERM_STATUS from edge n + 4. Seen from edge X means that the flag and
+THERM_STATUS change at edge X - 1, so a read whose setup phase ends at edge X or later returns the
+new value. Where the bits of a change are sampled at edges n and n + 1, the new values are seen from
+edge n + 4 or n + 5, and the old ones hold until then. The hot flag halves the stack's refresh tick
+period.
 
 A THERM_CTRL write takes effect at the edge that ends its access phase (edge w), and a THERM_CTRL
 read from then on returns the new value. The hot flag is evaluated with the new threshold and
