@@ -1026,7 +1026,8 @@ when it exceeds both, so a bank is never precharged within tRCD of its ACT.
 Bank states are checked as well. ACT goes only to a closed bank and PRE only to an open one. PREA is
 legal with any banks open. RD and WR go only to an open bank and address its open row. REFpb goes
 only to a closed bank and REFab only when every bank is closed. Each bus carries at most one command
-per cycle.
+per cycle. A PC never sends a row command and a column command to one bank in the same cycle, nor a
+column command in the cycle of a PREA or REFab, so their order within the cycle does not matter.
 
 Refresh
 ~~~~~~~
