@@ -634,9 +634,9 @@ its stack, and a bus timeout must allow for a forced refresh when queues are loa
 
 When the write completes, every line checked against the old value is in its PC queue, where
 same-line order is kept, or has completed as a line outside every region. A port that becomes the owner can therefore use the granule as soon as the
-write completes, and none of its accesses can be overtaken by a line of the previous owner. The
-previous owner's later lines fail the owner check and are revoked, so one OWNER write is enough to
-move a granule between ports.
+write completes, and none of its accesses can be overtaken by a line of the previous owner. Lines
+of the previous owner that leave its ingress while another port owns the granule fail the owner
+check and are revoked, so one OWNER write is enough to move a granule between ports.
 
 When a disable completes, every line that the map took under the region has been placed and is in
 its PC queue. A line reads the configuration only of the region it matched, and no line matches a
@@ -1195,9 +1195,11 @@ Same host, same line
   read's beat. The same holds per line segment within a burst.
 
 Different hosts
-  They never meet on one line, because the owner table gives every device granule one port. When a
-  granule changes owner, every line of the previous owner that reached the address map is in its PC
-  queue before the owner write completes, and every later line of the previous owner is revoked.
+  A granule has one owner at a time. When a granule changes owner, every line of the previous owner
+  that reached the address map is in its PC queue before the owner write completes. Each line is
+  checked in the cycle it leaves its ingress, so a line of the previous owner is revoked while the
+  granule belongs to another port, and passes if the granule is its port's again by then, landing
+  after the writes made meanwhile.
 
 Host access against a line being migrated
   Invisible. A read returns the same data as without the migration, and a write is kept exactly once.
