@@ -121,6 +121,27 @@ counted.
 | full large build, worst setup slack of any unit at 400 MHz | 0 or more | +406.8 ps (stack router), before the router's urgent write rule, with which `bash syn/synth_unit.sh <folder> large hbc_stack_router` gives the router 83,851 cells and +394.3 ps | `make synth` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 144.8 minutes on 2026-12-20 at commit 2944346 (506 passed, 0 failed, 4 known failures run), missed, listed, of which make test 98.4 minutes, mutants 2,105 s and formal 438 s, while a layout and six test and build runs shared the other six cores | `bash .ci/run` |
 
+The perf_full, perf_half_p99 and refresh_spread_p99 runs give each port two 256 MB granules, each
+one region whose table places entry i on stack i mod 2 at slot i / 2 (slot i in the small build). A
+port sends single-beat 64-byte INCR bursts with IDs 0 to 7 and full write strobes to uniformly
+random lines of its two granules, with RREADY and BREADY high. At load x (1 for full load) it gains
+x read and x / 2 write credits per cycle, capped at 4, and queues a burst per credit while fewer
+than four of that kind wait for their address handshake (perf_full and perf_half_p99 also keep the
+writes within half the reads plus one). Every stack is held at code 230, above the hot threshold,
+and the refresh-off run of each pair clears CTRL bit 0 and replays the same address stream. Latency
+runs from the AR handshake to the R handshake for the reads whose AR handshake falls in the window,
+and p99 is the nearest rank over all ports. The refresh_spread_p99 window is 12,000 cycles after
+2,500. The rate_cap runs make region 0 a 4,096-line region at the start of device granule 0, with
+the same table and a budget of 64 slots per stack. They move buckets 3, 12, 21, 30, 39 and 48 to
+slots 40 to 45 of the other stack (in the small build buckets 3, 12, 21 and 30 to slots 60 to 63,
+freed by pointing the unused buckets 60 to 63 at their old slots) at the reset MIG_RATE (25/256 line
+per cycle, burst 4), with the stacks cold and refresh at the cold rate. The copy rate is the growth
+of CNT_MIG_LINES divided by the cycles from the MIG_CTRL write to the first MIG_STATUS poll that
+reads busy clear, with 8 cycles between polls. The loss compares the R and W beats of all ports at
+full load in the 4,500 cycles after 1,500 of warm-up, with the migration started as they begin,
+against a run with no migration. Half of port 0's bursts go to region 0 (outside buckets 60 to 63 in
+the small build), and every other burst to its port's second granule.
+
 A layout marked recorded has its reports in `syn/pnr/records`, and `make pnr-report` checks it
 against the current RTL. The other layout rows were made before records were kept, their build
 folders are gone, and `make pnr-report` lists those units as missing until they are laid out again.
