@@ -634,9 +634,9 @@ its stack, and a bus timeout must allow for a forced refresh when queues are loa
 
 When the write completes, every line checked against the old value is in its PC queue, where
 same-line order is kept, or has completed as a line outside every region. A port that becomes the owner can therefore use the granule as soon as the
-write completes, and none of its accesses can be overtaken by a line of the previous owner. The
-previous owner's later lines fail the owner check and are revoked, so one OWNER write is enough to
-move a granule between ports.
+write completes, and none of its accesses can be overtaken by a line of the previous owner. Lines
+of the previous owner that leave its ingress while another port owns the granule fail the owner
+check and are revoked, so one OWNER write is enough to move a granule between ports.
 
 When a disable completes, every line that the map took under the region has been placed and is in
 its PC queue. A line reads the configuration only of the region it matched, and no line matches a
@@ -690,7 +690,7 @@ change at that edge.
 INT_STATUS bit 0 is set by every error, bit 1 when a migration completes, bit 2 when a start is
 refused, and bit 3 when the rebalancer leaves a region for lack of a free slot. ``irq`` is high while
 any bit of INT_STATUS and INT_ENABLE is set in both. It is registered, so a change of either at edge
-n shows on ``irq`` from edge n + 1.
+n changes ``irq`` at edge n + 1.
 
 A W1C write and new events can meet at the edge that ends the write's access phase. The write's
 clear is applied first and the new events are then added, so a set wins over a clear and no error or
@@ -761,7 +761,7 @@ The start check reads the 64 entries one per cycle. With e the edge that ends th
 the accepted MIG_CTRL write, the check ends at edge e + 67, and at edge s + 66 for the rebalancer's
 start in cycle s. MIG_STATUS[2:1] holds the result of the previous check (0 after reset) up to that
 edge and the new result from it. A refused start clears busy at the same edge, and INT_STATUS bit 2
-is set at the edge after it (e + 68 or s + 67), so ``irq`` follows from e + 69 or s + 68 when bit 2 is
+is set at the edge after it (e + 68 or s + 67), so ``irq`` changes at e + 69 or s + 68 when bit 2 is
 enabled. A STAGING, MIG_REGION or MIG_CTRL write after a refused software start is therefore refused
 if its access phase ends at edge e + 67 or earlier, and taken if it ends later. An accepted start
 keeps busy set. Where no bucket moves, because the staging table equals the current one or
@@ -893,9 +893,11 @@ Under these rules a mixed code is never taken and every code is taken. The taken
 THERM_STATUS, and the stack's hot flag is updated from it in the same cycle. The flag sets when the
 code is above THERM_CTRL's threshold and clears when it is below the threshold minus the hysteresis
 (taken as 0 if negative). A code first sampled at edge n, with every bit changing together, is seen
-in the hot flag and THERM_STATUS from edge n + 4. Where the bits of a change are sampled at edges n
-and n + 1, the new values are seen from edge n + 4 or n + 5, and the old ones hold until then. The
-hot flag halves the stack's refresh tick period.
+in the hot flag and THERM_STATUS from edge n + 4. Seen from edge X means that the flag and
+THERM_STATUS change at edge X - 1, so a read whose setup phase ends at edge X or later returns the
+new value. Where the bits of a change are sampled at edges n and n + 1, the new values are seen from
+edge n + 4 or n + 5, and the old ones hold until then. The hot flag halves the stack's refresh tick
+period.
 
 A THERM_CTRL write takes effect at the edge that ends its access phase (edge w), and a THERM_CTRL
 read from then on returns the new value. The hot flag is evaluated with the new threshold and
@@ -1024,7 +1026,8 @@ when it exceeds both, so a bank is never precharged within tRCD of its ACT.
 Bank states are checked as well. ACT goes only to a closed bank and PRE only to an open one. PREA is
 legal with any banks open. RD and WR go only to an open bank and address its open row. REFpb goes
 only to a closed bank and REFab only when every bank is closed. Each bus carries at most one command
-per cycle.
+per cycle. A PC never sends a row command and a column command to one bank in the same cycle, nor a
+column command in the cycle of a PREA or REFab, so their order within the cycle does not matter.
 
 Refresh
 ~~~~~~~
@@ -1192,9 +1195,11 @@ Same host, same line
   read's beat. The same holds per line segment within a burst.
 
 Different hosts
-  They never meet on one line, because the owner table gives every device granule one port. When a
-  granule changes owner, every line of the previous owner that reached the address map is in its PC
-  queue before the owner write completes, and every later line of the previous owner is revoked.
+  A granule has one owner at a time. When a granule changes owner, every line of the previous owner
+  that reached the address map is in its PC queue before the owner write completes. Each line is
+  checked in the cycle it leaves its ingress, so a line of the previous owner is revoked while the
+  granule belongs to another port, and passes if the granule is its port's again by then, landing
+  after the writes made meanwhile.
 
 Host access against a line being migrated
   Invisible. A read returns the same data as without the migration, and a write is kept exactly once.
