@@ -107,9 +107,11 @@ out of reset with ``hbm_phy_ready`` low before the PREA adds one. With T the hot
     K = 2 + floor((Q - 2) / T)
 
 ticks more than the block's counter at any time after the reset. The last tick before the reset
-can lie up to T - 1 cycles before it, and the block's first tick comes one period after the
-recovery PREA. The block keeps its own count at or below the postponement limit L, so the real
-owed count stays within L when every bank's real count is -K or less at the reset.
+can lie up to T - 1 cycles before it, and the block's first tick fires period - 1 edges after the
+edge at which the recovery PREA is registered. The formula for K places that tick one edge later,
+which can only add to the difference, so K is an upper bound. The block keeps its own count at or
+below the postponement limit L, so the real owed count stays within L when every bank's real count
+is -K or less at the reset.
 
 Pull-in gets every bank there, but slowly, because pull-ins take pace credits like every other
 unforced REFpb. An idle PC makes at most one REFpb per pace pulse, while each tick adds 16
@@ -1074,9 +1076,11 @@ not all refreshed together:
 * PC p of a stack (p counted within the stack) receives that pulse 3p cycles later.
 * A PC holds up to two pace credits and has none after reset. A pulse adds one, every REFpb
   outside a forced refresh takes one, and a pulse and such a REFpb in the same cycle leave the count
-  as it was. A bank that owes one refresh or fewer is refreshed only while the PC holds two, which
+  as it was. A bank that owes one refresh or fewer is refreshed only while the PC holds two at the
+  start of the cycle in which the REFpb is registered (a pulse in that cycle does not count), which
   keeps one in reserve for a bank that was postponed. The PRE that closes an idle bank for its
-  REFpb obeys the same rule.
+  REFpb obeys the same rule, with the count held at the start of the cycle in which the PRE is
+  registered.
 * A PC has two refresh timers, so at most two of its banks are inside tRFCpb at once. With the
   credits, no more than 2 + ceil(tRFCpb / P) are, whichever bound is lower.
 
@@ -1086,16 +1090,25 @@ pulses outrun the ticks, by T / P - 16 refreshes per tick period T, which is 0.2
 
 The postponement limit holds only if the REFab of a forced refresh is on the command bus by the
 cycle of the next tick, and the block does not check this. The PC checks one bank per cycle against
-the limit, and the REFab waits for the commands already issued, so it comes at most F cycles after
-its tick, with
+the limit, and the REFab waits for the commands already issued, so it is registered at most F - 1
+edges after the edge that ends the cycle of its tick and reaches the PHY at most F edges after
+that edge, with
 
     F = NUM_BANKS + 1 + max(tRFCpb, tRREFD, tRC, tRP + max(tRAS, tRCD, WL + 2 + tWR, tRTP))
 
 where NUM_BANKS + 1 is 17 in both builds and a tRP below 2 counts as 2. Forced REFabs that follow
-one another also need tRFCab between them. Software must therefore keep both F and tRFCab at or
-below REF_TREFI / 2 (rounded down). At the reset values F is 81 cycles, set by tRFCpb, and tRFCab is
-140, against a hot period of 780. Values that only just meet this leave few cycles for column
-commands, because a forced refresh then follows every tick and takes most of the period.
+one another also need tRFCab between them.
+
+A bank with a queued request is refreshed only by a forced REFab, so once such a bank has reached
+the postponement limit and stays busy, a forced refresh follows every tick. The PC's first ACT after
+the REFab reaches the PHY tRFCab + 1 cycles after it, or tRFCab + 2 when a REFpb of an idle bank
+takes the row bus first, and its column command comes max(tRCD, 3) + 1 cycles after the ACT. That
+column command must be registered no later than the edge at which the next forced refresh stops the
+queue, which can be the first edge after the next tick. Software must therefore keep
+F + tRFCab + max(tRCD, 3) + 1 at or below REF_TREFI / 2 (rounded down). At the reset values the sum
+is 228 cycles (F is 81, set by tRFCpb, and tRFCab is 140), against a hot period of 780. Values that
+only just meet it leave one ACT and one column command per hot period to a PC whose banks stay busy,
+while its lane grants that column command without delay.
 
 An idle PRE (Scheduling parameters) is not a refresh command. It leaves the refresh pointer where
 it is and changes none of the rules above, and a bank that it closed takes its REFpb later with no

@@ -29,8 +29,8 @@ weaknesses we know of, each with its reason. A listed failing test is named in
      - top_mig_hot_at_postpone_limit sets the postponement limit to 1 (and then 2), which puts all 512 banks at the limit in 5 of 20 crossings. At the reset limit of 8 traffic never holds every bank that long, so the crossing at the full limit is not run.
    * - Formal depth is short of some cases.
      - The migration proofs start after a simulated reset and software start, in a region of two lines per bucket (below the smallest size the register block takes) that moves one bucket into the only hole of a full region. With any host traffic they end at step 12, after the first copy read and before its copy write. The copy write, host requests after it and the table swap (step 20) are reached at depth 22 only with one host write or one host read in the run, so write_before_copy_to_old and read_before_copy_to_old, which compare two host requests, stop at step 12. A walk over several moving buckets is checked in simulation only. The scheduler proofs are bounded: timing, recovery and refresh allowance at depth 36 (one pair of ticks), issue, address and same-line order at depth 16, the internal invariants at depth 18, and the scheduler is proved with 4 banks, not 16. The oldest request's service bound is checked in formal only at the smallest timings (63 cycles, depth 74, ``formal_sched_progress``). At other timings it is checked in simulation only.
-   * - The postponement limit holds only while REF_TREFI / 2 is at least tRFCab and the forced refresh time F, and the block does not check the timing registers against it.
-     - The interface specification (Refresh) gives F = NUM_BANKS + 1 + max(tRFCpb, tRREFD, tRC, tRP + max(tRAS, tRCD, WL + 2 + tWR, tRTP)), 81 cycles at the reset values against a hot period of 780. The formal run with every timing free that broke the limit (REF_TREFI 32, tWR 3, tRP 4) has F = 18 with its 4 banks. sched_forced_refresh_time keeps the limit with F equal to the hot period and breaks it one cycle past, for every term but tRFCpb. Since a REFpb that takes a bank off the limit cancels the forced refresh, the tRFCpb profile reaches 45 of its 48 cycles and no REFab at the bound, so that term of F is no longer shown to be reached. Settings that only just meet the rule leave few cycles for column commands.
+   * - The postponement limit holds only while REF_TREFI / 2 is at least tRFCab and the forced refresh time F, a PC whose banks stay busy serves requests only while it is at least F + tRFCab + max(tRCD, 3) + 1, and the block does not check the timing registers against either.
+     - The interface specification (Refresh) gives F = NUM_BANKS + 1 + max(tRFCpb, tRREFD, tRC, tRP + max(tRAS, tRCD, WL + 2 + tWR, tRTP)), 81 cycles at the reset values against a hot period of 780. The formal run with every timing free that broke the limit (REF_TREFI 32, tWR 3, tRP 4) has F = 18 with its 4 banks. sched_forced_refresh_time keeps the limit with F equal to the hot period and breaks it one cycle past, for every term but tRFCpb. Since a REFpb that takes a bank off the limit cancels the forced refresh, the tRFCpb profile reaches 45 of its 48 cycles and no REFab at the bound, so that term of F is no longer shown to be reached. Settings at the second bound leave such a PC one ACT and one column command per hot period. Below it the PC can stop serving altogether. A trace of the tRFCab profile of sched_forced_refresh_time (F 37 and tRFCab 48, the hot period) shows 394 REFabs and no ACT after the first of them, in both builds.
    * - No test shows when a tick enters the HBM command model's owed counts.
      - Every top-level test checks that each PC's recovery PREA is registered at the edge at which its stack's tick model stops holding the tick counter, and the thermal bench checks the tick generator against the tick model in every cycle, so the model's ticks fall on the block's own edges. A tick model started one edge early or late fails at the first recovery (run with one_pc_single, reset_recovery and refresh_pace). The owed count takes each tick from the next cycle on, as the Refresh section gives it, but owed counts that took the tick one edge earlier passed reset_recovery, refresh_pace, refresh_hot, row_hit_refresh_due and refresh_round_robin in the small build, and one edge later passed those and refresh_spread, phy_ready_drop and tick_hot_late. A tick only ever lets the block refresh more, and pull-in keeps one refresh of margin, so the block's commands never come within a cycle of either bound. Only a REFab registered exactly at the next tick would show the early side, and that needs a forced refresh of exactly F cycles at a tick period of F, which no top-level test sets up.
    * - In the top-level benches each migration property instance watches one line.
