@@ -887,8 +887,9 @@ transition can come out for a cycle as a mix of old and new bits (127 to 128 as 
 therefore takes a synchronized code only when it equals the one of the cycle before. The source must
 meet two rules:
 
-- The bits of one change reach the pins within half a cycle (1.25 ns) of one another, so the
-  synchronizers take them at most one cycle apart.
+- The bits of one change reach the pins within half a cycle (1.25 ns) of one another. Inside the
+  block each pin reaches its first synchronizer flop within 0.5 ns, so the bits arrive there within
+  1.75 ns of one another and the synchronizers take them at most one cycle apart.
 - A change starts no sooner than three cycles after the previous change started.
 
 Under these rules a mixed code is never taken and every code is taken. The taken code is shown in

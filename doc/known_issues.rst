@@ -32,7 +32,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - The postponement limit holds only while REF_TREFI / 2 is at least tRFCab and the forced refresh time F, a PC whose banks stay busy serves requests only while it is at least F + tRFCab + max(tRCD, 3) + 1, and the block does not check the timing registers against either.
      - The interface specification (Refresh) gives F = NUM_BANKS + 1 + max(tRFCpb, tRREFD, tRC, tRP + max(tRAS, tRCD, WL + 2 + tWR, tRTP)), 81 cycles at the reset values against a hot period of 780. The formal run with every timing free that broke the limit (REF_TREFI 32, tWR 3, tRP 4) has F = 18 with its 4 banks. sched_forced_refresh_time keeps the limit with F equal to the hot period and breaks it one cycle past, for every term but tRFCpb. Since a REFpb that takes a bank off the limit cancels the forced refresh, the tRFCpb profile reaches 45 of its 48 cycles and no REFab at the bound, so that term of F is no longer shown to be reached. Settings at the second bound leave such a PC one ACT and one column command per hot period. Below it the PC can stop serving altogether. A trace of the tRFCab profile of sched_forced_refresh_time (F 37 and tRFCab 48, the hot period) shows 394 REFabs and no ACT after the first of them, in both builds.
    * - No test shows when a tick enters the HBM command model's owed counts.
-     - Every top-level test checks that each PC's recovery PREA is registered at the edge at which its stack's tick model stops holding the tick counter, and the thermal bench checks the tick generator against the tick model in every cycle, so the model's ticks fall on the block's own edges. A tick model started one edge early or late fails at the first recovery (run with one_pc_single, reset_recovery and refresh_pace). The owed count takes each tick from the next cycle on, as the Refresh section gives it, but owed counts that took the tick one edge earlier passed reset_recovery, refresh_pace, refresh_hot, row_hit_refresh_due and refresh_round_robin in the small build, and one edge later passed those and refresh_spread, phy_ready_drop and tick_hot_late. A tick only ever lets the block refresh more, and pull-in keeps one refresh of margin, so the block's commands never come within a cycle of either bound. Only a REFab registered exactly at the next tick would show the early side, and that needs a forced refresh of exactly F cycles at a tick period of F, which no top-level test sets up.
+     - Every top-level test checks that each PC's recovery PREA is registered at the edge at which its stack's tick model stops holding the tick counter, and the thermal bench checks the tick generator against the tick model in every cycle, so the model's ticks fall on the block's own edges. A tick model started one edge early or late fails at the first recovery (run with one_pc_single, reset_recovery and refresh_pace). The owed count takes each tick from the next cycle on, as the Refresh section gives it, but owed counts that took the tick one edge earlier passed reset_recovery, refresh_pace, refresh_hot, row_hit_refresh_due and refresh_round_robin in the small build, and one edge later passed those and refresh_spread, phy_ready_drop and tick_hot_late. A tick only ever lets the block refresh more, and pull-in keeps one refresh of margin, so the block's commands never come within a cycle of either bound. Only a REFab that reaches the PHY exactly at the next tick would show the early side, and that needs a forced refresh of exactly F cycles at a tick period of F, which no top-level test sets up.
    * - In the top-level benches each migration property instance watches one line.
      - One instance watches the first line the engine copies, from its copy read on, and takes few host writes in most tests. The other watches device line 0 from reset, and only top_mig_first_line_hammer aims traffic at it. A fault that misplaces writes to other lines is caught by the read checks and the map checker alone. Against the finished-bucket fault below, the first instance fired in 3 of the 9 top-level migration tests that fail in the large build and in 4 of the 6 in the small build, and the line 0 instance only in top_mig_first_line_hammer.
    * - Some top-level tests compare no read data, and the measurement tests compare little.
