@@ -3,8 +3,9 @@ Layout
 
 The block is laid out unit by unit with the stock OpenROAD flow on the ASAP7 PDK. The full large
 build is about two million cells, far past what the flow routes here in a few hours, so each distinct unit
-is placed and routed on its own at the size of the build it comes from. Paths between units are
-covered by the input and output delay budget that every unit carries at its ports.
+is placed and routed on its own at the size of the build it comes from. Each unit is timed against
+delays at its ports, which do not add up to one period across a boundary, so paths between units
+have no sign-off after layout (Constraints).
 
 Every unit is laid out by ``make pnr`` from one flow configuration (``syn/pnr/config.mk``) and one
 constraint file (``syn/pnr/constraint.sdc``). The unit, the build and any top-level parameters are
@@ -83,15 +84,54 @@ its arguments are not known. The step takes a few seconds per layout.
 Constraints
 -----------
 
-There is one clock (``core_clock`` on ``clk``) with a period of 2,500 ps. Every input and output
-other than the clock has a delay of 20% of the period (500 ps) against it, which leaves 60% of the
-period to a path that crosses one unit and reaches a register of the next.
+There is one clock (``core_clock`` on ``clk``) with a period of 2,500 ps. The port constraints are
+these:
 
-The layout constraint file has no timing exception. The reset input is timed like any other input.
-Inside ``hbc_top`` it comes from the reset synchronizer, so its release is synchronous and the
-recovery and removal checks of every flop must hold. The two synthesis constraint files have the
-same clock and port delays and one exception, a false path from ``rst_n``. The reset net is
-asynchronous and unbuffered before placement, so it is timed only in layout.
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - maximum delay
+     - minimum delay
+     - other
+   * - every input but ``clk`` and the thermal pins
+     - 500 ps (20% of the period)
+     - 30 ps, the fast-corner clock-to-Q of the smallest flop (DFFHQNx1)
+     - driven by BUFx2
+   * - every output
+     - 500 ps
+     - -30 ps, so an output may not change earlier than 30 ps after the edge
+     - 3.9 fF load
+   * - thermal pins (``temperature`` of the rebalancer, ``hbm_temp`` at the top)
+     - 500 ps from the pin to the first synchronizer flop, clock latency ignored
+     - not timed for hold
+     - driven by BUFx2
+
+The minimum delays make each layout check hold at its own ports against a neighbouring register
+that launches at its clock pin. This composes across a boundary only while the top-level clock tree
+brings the edge to the receiving unit no later than to the sending unit plus that unit's own clock
+latency. No top-level clock tree is built, so this is not checked.
+
+For setup the budgets do not compose. A unit may spend up to 2,000 ps from an input to a register
+and from a register to an output, so a path that leaves one unit through its output logic and
+reaches a register of the next through that unit's input logic is allowed up to 4,000 ps by the two
+layouts. The worst cases are the units with combinational paths from input to output, such as the
+register decode into the register tables and the APB read flop, the refresh tick generator between
+the rebalancer's hot flag and the schedulers, and the ``sched_timing`` register bank that fans out
+to every scheduler. Registering every boundary or giving each port its neighbour's budget would
+change most units, so neither was done, and these paths are timed only before placement by
+``make sta-top`` (below).
+
+The thermal bound keeps the bits of one change within 1.75 ns of one another at the synchronizers,
+as the interface specification (Temperature) requires. It is checked in the rebalancer's layout
+from its ports and by ``make sta-top`` from the block's pins before placement. The wires from the
+block's pins to the rebalancer are not laid out, so their share of the bound is not checked.
+
+The reset input is timed like any other input. Inside ``hbc_top`` it comes from the reset
+synchronizer, so its release is synchronous and the recovery and removal checks of every flop must
+hold. The two synthesis constraint files have the same clock and maximum port delays and one
+exception, a false path from ``rst_n``. The reset net is asynchronous and unbuffered before
+placement, so it is timed only in layout.
 
 Both corners are timed in every step from floorplan on, with the slow libraries (``WC``, SS at
 0.63 V and 100 C) and the fast ones (``BC``, FF at 0.77 V and 25 C).
