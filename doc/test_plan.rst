@@ -228,6 +228,12 @@ that they never wrote (see ``doc/known_issues.rst``).
      - no command for 1,024 PHY-ready cycles, a lone PREA first, registered at the edge at which the
        tick model of its stack stops holding the tick counter, tRP before the first ACT or refresh,
        and in reset_keeps_dram the real owed counts equal to the block's up to the first reset
+   * - short reset with read data due
+     - short_reset_rd_landing
+     - resets of 1 to 8 edges from the edge after a RD, with the PHY ready throughout and returning
+       the beats of every earlier RD at RD + RL, at least one such beat per reset after the block has
+       left reset, no response and no assertion for them, then the later traffic and a read-back of
+       every line against the model
    * - keep rule of Reset with the DRAM kept
      - reset_keep_rule_hot, reset_keep_rule_normal, reset_keep_rule_skipped
      - the real owed count of every bank within the postponement limit at every edge, reset edges

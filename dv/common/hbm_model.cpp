@@ -234,6 +234,20 @@ void HbmPcModel::edge(uint64_t cycle, const HbmRowCmd& row, const HbmColCmd& col
   }
 }
 
+std::vector<HbmPcModel::ReadBeat> HbmPcModel::read_beats_after(int64_t cycle) const {
+  std::vector<ReadBeat> beats;
+  for (const PendingRead& r : pending_reads_) {
+    for (int beat = 0; beat < 2; beat++) {
+      if (r.due + beat <= cycle) continue;
+      ReadBeat b;
+      b.edge = r.due + beat;
+      std::memcpy(b.words.data(), r.data.data() + 32 * beat, 32);
+      beats.push_back(b);
+    }
+  }
+  return beats;
+}
+
 void HbmPcModel::apply_col(int64_t t, const HbmColCmd& col) {
   const HbmTiming& tm = *timing_;
   const char* cmd = col.write ? "WR" : "RD";

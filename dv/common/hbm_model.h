@@ -93,6 +93,14 @@ class HbmPcModel {
   bool rdata_valid() const { return rdata_valid_; }
   const uint32_t* rdata() const { return rdata_.data(); }
 
+  // Beats of the reads still due, each with the edge at which the DUT samples it. A harness whose
+  // PHY outlives a block reset goes on returning them after reset_controller() has dropped them.
+  struct ReadBeat {
+    int64_t edge;
+    std::array<uint32_t, kBeatWords> words;
+  };
+  std::vector<ReadBeat> read_beats_after(int64_t cycle) const;
+
   // False if the line was never written (out is then filled with zeros).
   bool peek_line(int bank, int row, int col, uint8_t out[64]) const;
   void poke_line(int bank, int row, int col, const uint8_t in[64]);

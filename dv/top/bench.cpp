@@ -166,6 +166,12 @@ void TopBench::sample_outputs() {
   apb_seen_slverr = top.apb_pslverr;
   apb_seen_rdata = top.apb_prdata;
 
+  for (int g = 0; g < kNumPcs; g++) {
+    if (!held_driven_[g]) continue;
+    held_beats++;
+    if (rst_n && edges_out_of_reset_ >= kResetSyncEdges) held_beats_late++;
+  }
+
   if (!rst_n) {
     for (int64_t& edge : recovered_edge_) edge = -1;
     for (bool& checked : recovery_checked_) checked = false;
@@ -347,6 +353,25 @@ void TopBench::dram_clock_edge() {
   }
 }
 
+// READ DATA HELD ACROSS A RESET
+void TopBench::load_held_beats(uint64_t edge) {
+  for (int g = 0; g < kNumPcs; g++) {
+    std::deque<HbmPcModel::ReadBeat>& beats = held_[g];
+    while (!beats.empty() && beats.front().edge < int64_t(edge)) beats.pop_front();
+    held_driven_[g] = !beats.empty() && beats.front().edge == int64_t(edge);
+    if (!held_driven_[g]) {
+      if (!rst_n) rdata_valid_[g] = false;
+      continue;
+    }
+    if (rst_n && rdata_valid_[g]) {
+      fail("PC " + std::to_string(g) + ": a new RD returns data on a beat held across the reset");
+    }
+    rdata_valid_[g] = true;
+    std::memcpy(rdata_words_[g], beats.front().words.data(), sizeof rdata_words_[g]);
+    beats.pop_front();
+  }
+}
+
 // CLOCK
 void TopBench::step() {
   traffic_cycle();
@@ -356,6 +381,7 @@ void TopBench::step() {
   dut->eval();
   context->timeInc(1);
   sample_outputs();
+  if (phy_keeps_reads) load_held_beats(cycle + 1);
   dut->clk = 1;
   dut->eval();
   context->timeInc(1);
@@ -421,6 +447,11 @@ void TopBench::assert_reset() {
   trefi = 1560;
   hot_threshold = 192;
   hysteresis = 16;
+  if (phy_keeps_reads && keep_hbm_state) {
+    for (int g = 0; g < kNumPcs; g++) {
+      for (const auto& beat : pcs[size_t(g)]->read_beats_after(int64_t(cycle) - 1)) held_[g].push_back(beat);
+    }
+  }
   for (auto& pc : pcs) {
     if (keep_hbm_state) {
       pc->reset_controller();
@@ -443,6 +474,7 @@ void TopBench::assert_reset() {
     refab_hist[s].clear();
   }
   std::memset(rdata_valid_, 0, sizeof rdata_valid_);
+  if (phy_keeps_reads) load_held_beats(cycle);
 }
 
 void TopBench::release_reset() {

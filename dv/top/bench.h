@@ -2,6 +2,7 @@
 #define BENCH_H
 
 #include <cstdint>
+#include <deque>
 #include <functional>
 #include <memory>
 #include <string>
@@ -152,6 +153,11 @@ class TopBench {
   // The PHY and DRAM are not reset with the block, so the HBM models keep their bank state and
   // command history across a reset and accept a PRE to a closed bank.
   bool keep_hbm_state = false;
+  // The PHY goes on returning the data of every RD registered before a block reset at RD + RL and
+  // RD + RL + 1, in reset and after it. It needs keep_hbm_state.
+  bool phy_keeps_reads = false;
+  uint64_t held_beats = 0;       // beats of such reads driven
+  uint64_t held_beats_late = 0;  // of them, sampled after the block had left reset
   // A second tick per stack that fires at once when the period halves past its count, and the
   // postponement bound is also checked against it.
   bool check_hot_deadline = false;
@@ -201,6 +207,7 @@ class TopBench {
   void apply_register_side_effects(uint32_t addr);
   void traffic_cycle();
   void dram_clock_edge();
+  void load_held_beats(uint64_t edge);
 
   AxiDrive axi_pins_[kNumPorts];
   ApbPins apb_pins_;
@@ -211,6 +218,8 @@ class TopBench {
   int traffic_ports_ = 0;
   uint32_t rdata_words_[kNumPcs][8];
   bool rdata_valid_[kNumPcs] = {};
+  std::deque<HbmPcModel::ReadBeat> held_[kNumPcs];
+  bool held_driven_[kNumPcs] = {};
   bool deadline_now[kNumStacks] = {};
   std::vector<std::unique_ptr<HbmTickModel>> dram_tickers_;
   bool dram_running_[kNumStacks] = {};

@@ -730,6 +730,111 @@ void test_reset_recovery(TopBench& tb, std::vector<std::string>& notes) {
                   "or refresh at least " + text(uint64_t(watch.first_after_prea_min)) + " cycles after it");
 }
 
+// SHORT RESET WITH READ DATA DUE
+// Each reset is sampled from the edge after a RD on some column bus and lasts 1 to 8 edges. The
+// PHY still returns the beats of every RD registered before it, so some land after the block has
+// left reset, while the recovery holds every command. They must be dropped.
+struct LinePool {
+  TopBench& tb;
+  std::vector<uint64_t> lines;
+  uint32_t salt = 0;
+
+  LinePool(TopBench& bench, size_t count) : tb(bench) {
+    while (lines.size() < count) lines.push_back(tb.host_addr(0, 0, tb.rng.below(uint64_t(1) << kGranLineW)));
+  }
+
+  void write(uint64_t addr) {
+    AxiBurst b = incr_lines(addr, 1, uint32_t(tb.rng.below(4)));
+    tb.hosts[0]->queue_write(b, lane_beats(b, 7000 + salt++));
+  }
+
+  void read(uint64_t addr) { tb.hosts[0]->queue_read(incr_lines(addr, 1, uint32_t(tb.rng.below(4)))); }
+
+  // Up to 12 requests of port 0 in flight. Call it once per cycle.
+  void feed() {
+    AxiHostAgent& host = *tb.hosts[0];
+    if (host.queued_reads() + host.queued_writes() >= 2 || host.outstanding() >= 12) return;
+    const uint64_t addr = lines[tb.rng.below(lines.size())];
+    if (tb.rng.chance(0.9)) {
+      read(addr);
+    } else {
+      write(addr);
+    }
+  }
+};
+
+uint64_t reads_issued(const TopBench& tb) {
+  uint64_t total = 0;
+  for (const auto& pc : tb.pcs) total += pc->reads();
+  return total;
+}
+
+void test_short_reset_rd_landing(TopBench& tb, std::vector<std::string>& notes) {
+  tb.keep_hbm_state = true;
+  tb.phy_keeps_reads = true;
+  tb.power_up();
+  LinePool pool(tb, 64);
+  AxiKnobs knobs;
+  knobs.ar_gap = knobs.aw_gap = 0.1;
+  knobs.rready = knobs.bready = 0.9;
+
+  // port 0's regions and every pool line written inside the recovery, then traffic
+  auto traffic_round = [&](uint64_t cycles) {
+    Layout layout = tb.basic_layout(true);
+    layout.regions.resize(2);
+    tb.program(layout);
+    tb.hosts[0]->knobs = knobs;
+    for (uint64_t addr : pool.lines) pool.write(addr);
+    tb.run_until([&tb] { return tb.recovery_edge(kNumStacks - 1) >= 0; }, 4000, "the end of the recovery");
+    for (uint64_t i = 0; i < cycles && !tb.stalled; i++) {
+      pool.feed();
+      tb.step();
+    }
+  };
+
+  int resets = 0;
+  uint64_t late_least = ~uint64_t(0);
+  for (int length = 1; length <= 8 && !tb.stalled; length++) {
+    traffic_round(uint64_t(tb.rng.range(400, 900)));
+    const uint64_t before = reads_issued(tb);
+    const uint64_t give_up = tb.cycle + 2000;
+    while (reads_issued(tb) == before) {
+      if (tb.stalled) return;
+      if (tb.cycle == give_up) {
+        tb.fail("no RD on any column bus for 2000 cycles");
+        return;
+      }
+      pool.feed();
+      tb.step();
+    }
+
+    // rst_n low from the edge after the RD, with the PHYs left ready
+    const uint64_t late_before = tb.held_beats_late;
+    tb.assert_reset();
+    for (int s = 0; s < kNumStacks; s++) tb.phy_ready[s] = true;
+    tb.tlm.regs.phy_ready_any = true;
+    tb.run(uint64_t(length));
+    tb.release_reset();
+    tb.run(uint64_t(tb.timing.rl) + 8);
+    const uint64_t late = tb.held_beats_late - late_before;
+    late_least = std::min(late_least, late);
+    if (late == 0) {
+      tb.fail("no held read beat came after the block left a reset of " + text(uint64_t(length)) + " edges");
+    }
+    resets++;
+  }
+
+  // the last round runs to completion and reads back every pool line
+  traffic_round(4000);
+  tb.drain();
+  for (uint64_t addr : pool.lines) pool.read(addr);
+  tb.drain();
+  if (tb.tlm.beats.compared < 1000) tb.fail("only " + text(tb.tlm.beats.compared) + " read beats compared");
+  notes.push_back(text(uint64_t(resets)) + " resets of 1 to 8 edges, " + text(tb.held_beats) +
+                  " read beats returned across them, " + text(tb.held_beats_late) +
+                  " after the block left reset (at least " + text(resets ? late_least : 0) + " per reset)");
+}
+
 // NON-DEFAULT DRAM TIMING
 struct TimingSet {
   uint32_t value[17];
@@ -1673,6 +1778,7 @@ const ExtraTestRegistration registrations[] = {
     ExtraTest{"error_turns", test_error_turns, 3, false, 0},
     ExtraTest{"phy_ready_drop", test_phy_ready_drop, 3, false},
     ExtraTest{"reset_recovery", test_reset_recovery, 3, false},
+    ExtraTest{"short_reset_rd_landing", test_short_reset_rd_landing, 3, false},
     ExtraTest{"timing_registers", test_timing_registers, 3, false},
     ExtraTest{"region_overlap_wrap", test_region_overlap_wrap, 3, false},
     ExtraTest{"error_writes_drop", test_error_writes_drop, 3, false},

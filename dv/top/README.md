@@ -41,6 +41,9 @@ and the block libraries and bound checkers are left out. `make gate` builds it t
 - After every reset the first command of each PC must be its recovery PREA, registered at the edge
   at which the tick model of its stack stops holding the tick counter (Clock and reset), so the
   tick model starts on the block's own edge.
+- Tests that set `phy_keeps_reads` keep a PHY that outlives a block reset. The data of every RD
+  registered before the reset still comes back at RD + RL and RD + RL + 1, in reset and after it,
+  and the bench counts the beats that arrive once the block has left reset.
 - Tests that set `keep_dram_refresh` run a second tick model per stack for the DRAM's own refresh
   clock, which is not held by a block reset. The HBM models then check what each bank owes the
   DRAM across block resets (doc/test_plan.rst, Reset with the DRAM kept).
