@@ -375,6 +375,15 @@ and a line can drain from four cycles after its last beat. The drain is one roun
 destination grants a lane round-robin, each lane accepts one destination round-robin, and a
 destination's pointer moves only when its grant is accepted.
 
+The HBM is not reset with the block, so the beats of a RD from before a block reset still arrive at
+RD + RL and RD + RL + 1. With ``rst_n`` low at one edge they can fall on the first RL - 2 edges after
+the block leaves reset (RL - 1 for a pulse that no edge samples), and every further edge in reset
+takes one off. They find the landing FIFO empty and are dropped, because the recovery wait holds
+back every RD for far longer. The data buffer and lane checkers keep a RD history that the block
+reset does not clear. A beat must come RL or RL + 1 cycles after a RD of its PC, and it must find a
+landing FIFO head unless only a RD from before the last reset accounts for it, in which case it must
+find none.
+
 Rebalancer and migration
 ------------------------
 

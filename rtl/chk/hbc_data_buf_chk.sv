@@ -27,16 +27,21 @@ module hbc_data_buf_chk
   logic [READ_LATENCY:0][PCS_PER_STACK-1:0] rd_hist_q;  // entry i holds the RD of cycle now - 1 - i
   logic [WRITE_LATENCY:0][PCS_PER_STACK-1:0] wr_hist_q;
 
+  // RD history runs through a block reset, because the HBM is not reset and still returns the data
+  // of a RD from before it. It starts empty, as the HBM has no read in flight at power-up.
+  initial begin
+    rd_hist_q = '0;
+  end
+
+  always @(posedge clk) begin
+    rd_hist_q <= {rd_hist_q[READ_LATENCY-1:0], col_rd};
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_hist_q <= '0;
       wr_hist_q <= '0;
     end else begin
-      rd_hist_q[0] <= col_rd;
       wr_hist_q[0] <= col_wr;
-      for (int unsigned i = 1; i <= READ_LATENCY; i++) begin
-        rd_hist_q[i] <= rd_hist_q[i-1];
-      end
       for (int unsigned i = 1; i <= WRITE_LATENCY; i++) begin
         wr_hist_q[i] <= wr_hist_q[i-1];
       end

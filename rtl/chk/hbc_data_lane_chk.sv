@@ -73,6 +73,33 @@ module hbc_data_lane_chk
     end
   end
 
+  // READS FROM BEFORE THE RESET
+  // rd_all_q runs through a block reset like the HBM, while rd_since_q restarts with the block, so
+  // an entry set only in rd_all_q is a RD from before the last reset. Its beats find the landing
+  // FIFO empty, since no RD issues within the recovery wait.
+  logic [  READ_LATENCY:0][PCS_PER_LANE-1:0] rd_all_q;
+  logic [  READ_LATENCY:0][PCS_PER_LANE-1:0] rd_since_q;
+  logic [PCS_PER_LANE-1:0]                   rd_stale;  // beat due from such a RD
+
+  initial begin
+    rd_all_q = '0;
+  end
+
+  always @(posedge clk) begin
+    rd_all_q <= {rd_all_q[READ_LATENCY-1:0], col_rd_hit};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_since_q <= '0;
+    end else begin
+      rd_since_q <= {rd_since_q[READ_LATENCY-1:0], col_rd_hit};
+    end
+  end
+
+  assign rd_stale = (rd_all_q[READ_LATENCY-1] & ~rd_since_q[READ_LATENCY-1]) |
+      (rd_all_q[READ_LATENCY] & ~rd_since_q[READ_LATENCY]);
+
   // ENTRY COUNTS
   int unsigned pool_listed;
   int unsigned pool_used;
@@ -159,7 +186,12 @@ module hbc_data_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) (|col_rd_hit) |-> (ret_busy_q != '1));
 
   a_land_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) (|hbm_rdata_valid) |-> land_head_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|(hbm_rdata_valid & ~rd_stale)) |-> land_head_valid);
+
+  a_stale_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (|(hbm_rdata_valid & rd_stale)) |-> !land_head_valid);
 
   // DRAIN SIDE
   a_one_ret_grant :
