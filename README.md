@@ -117,8 +117,8 @@ counted.
 | register block sub-blocks, laid out | as above | decode 246 cells, APB 692 cells (before the OWNER port check, so its record is stale), control 7,414 cells (944 um², setup +686 ps WC and +1,142 ps BC, hold +84 ps WC and +38 ps BC), regions 8,347 cells (931 um², setup +689 ps WC and +1,086 ps BC, hold +104 ps WC and +47 ps BC), isolation 20,255 cells (2,279 um², setup +498 ps WC and +998 ps BC, hold +106 ps WC and +49 ps BC), tables 43,554 cells (5,053 um², setup +317 ps WC and +906 ps BC, hold +111 ps WC and +51 ps BC); each with 0 DRC and 0 unrouted, all six recorded and five current | `make pnr UNIT=regs_<name>` with the settings of `syn/pnr/units.txt`, `make pnr-report` |
 | small build from X in Icarus, control outputs known after reset | every one | met (551,960 cells with 640 clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 551,960-cell netlist with its clock gates (1,307 cycles in 4.8 s, after a 22.0-minute, 4.2 GB Verilator build) | `make gate` |
-| full large build, cells summed over units | none | 1,973,786 (the ingress 98,994 per port, the PC scheduler 10,834 per PC in this flow's mapping, the stack router 83,434 per stack, the register block 70,213) | `make synth` |
-| full large build, worst setup slack of any unit at 400 MHz | 0 or more | +406.8 ps (stack router), before the router's urgent write rule, with which `bash syn/synth_unit.sh <folder> large hbc_stack_router` gives the router 83,851 cells and +394.3 ps | `make synth` |
+| full large build, cells summed over units | none | 1,989,135 (the ingress 98,604 per port, the PC scheduler 11,055 per PC in this flow's mapping, the stack router 83,851 per stack, the register block 71,702) | `make synth` |
+| full large build, worst setup slack of any unit at 400 MHz, each unit alone | 0 or more | +223.7 ps (migration engine, a register path through one inverter of 1,664 ps that drives a wide fan-out), stack router +375.9 ps, rebalancer +464.8 ps on the thermal pin bound | `make synth` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 144.8 minutes on 2026-12-20 at commit 2944346 (506 passed, 0 failed, 4 known failures run), missed, listed, of which make test 98.4 minutes, mutants 2,105 s and formal 438 s, while a layout and six test and build runs shared the other six cores | `bash .ci/run` |
 
 The perf_full, perf_half_p99 and refresh_spread_p99 runs give each port two 256 MB granules, each
@@ -149,9 +149,12 @@ folders are gone, and `make pnr-report` lists those units as missing until they 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
 count differs from that of `make synth-pc`, which uses the flow's own synthesis and is the figure
-against the target. It was run on commit d85503e, with the router window and idle row close, in 707 s with two jobs. Paths between units are covered by the 20% input and output
-delay budget at every unit boundary. The top level adds no logic between units except the OR of the
-four ingress isolation busy flags into the register block. The perf and migration figures are printed in
+against the target. It was run on commit d6f71af in 1,619 s with two jobs, beside a layout and a
+two-core CI run. Each unit is timed alone against the port constraints of the layouts (500 ps
+maximum input and output delay), which do not add up to one period across a boundary, so paths
+between units have no setup or hold sign-off, before or after layout (`doc/layout.rst`,
+Constraints). The top level adds no logic between units except the OR of the four ingress isolation
+busy flags into the register block. The perf and migration figures are printed in
 `build/test_logs/top_large.log` and `top_mig_large.log`, each with its page policy. The large build's perf_full with idle row close (`dv/top/obj_large/Vtop +test=perf_full +seed=101 +idle_close=1`, run once by hand, not in the test list and not measured by a make target) gave R 0.928 to 0.937 and W 0.464 to 0.469 beats per cycle, and p99 249 against 256 cycles. The two-core CI run had its two cores to itself, while a layout, `make synth` and other tests ran on the other six.
 
 ## Known issues
@@ -169,4 +172,6 @@ Every missed target, listed failing test and open weakness is given with its rea
   deeper window was tried (`make test`),
 - CI took 144.8 minutes on two cores of a loaded machine, against the 120-minute limit and the
   half hour it aims at,
+- paths between units have no setup or hold sign-off, because the unit port budgets do not compose
+  and no top-level timing run has finished,
 - not every unit has a finished layout yet, so release 1.0 is not declared (`make pnr-report`).
