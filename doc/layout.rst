@@ -283,6 +283,11 @@ marked none was laid out before records were kept. Its reports stayed in the bui
 machine that made it, which was not kept, so its figures were copied from those reports when the
 layout finished, and ``make pnr-report`` lists the unit as missing until it is laid out again.
 
+Rows whose record is 1b0a769 or 5e3a63d were laid out under the current constraint file. Every other
+row was laid out when each port's minimum delay equalled its maximum (500 ps) and ports had no
+driving cell or load, so its hold figures at the ports say nothing, and ``make pnr-report`` lists
+its record as stale.
+
 .. list-table::
    :header-rows: 1
 
@@ -320,16 +325,16 @@ layout finished, and ``make pnr-report`` lists the unit as missing until it is l
      - 0
      - none
    * - ``hbc_refresh_tick``
-     - 869
+     - 877
      - 0
-     - 103
-     - +758.2
-     - +59.4
-     - +1,167.1
-     - +27.3
+     - 104
+     - +736.4
+     - +6.9
+     - +1,154.9
+     - +17.7
      - 0
      - 0
-     - 8e84ac0
+     - 1b0a769
    * - ``hbc_pc_sched``
      - 12,076
      - 0
@@ -389,24 +394,24 @@ layout finished, and ``make pnr-report`` lists the unit as missing until it is l
      - 246
      - 0
      - 20
-     - +1,111.7
-     - +1,067.6
-     - +1,322.3
-     - +1,031.3
+     - +1,093.6
+     - +86.4
+     - +1,315.0
+     - +39.4
      - 0
      - 0
-     - 9fd714a
+     - 1b0a769
    * - ``hbc_regs_apb``
-     - 692
+     - 752
      - 0
-     - 68
-     - +1,166.4
-     - +103.4
-     - +1,341.8
-     - +47.7
+     - 72
+     - +1,192.1
+     - +11.8
+     - +1,361.4
+     - +21.3
      - 0
      - 0
-     - 9fd714a
+     - 5e3a63d
    * - ``hbc_regs_control``
      - 7,414
      - 0
@@ -452,23 +457,29 @@ layout finished, and ``make pnr-report`` lists the unit as missing until it is l
      - 0
      - 2944346
 
-The register decode, APB, control and regions sub-blocks were laid out again on the RTL of commit
-9fd714a, after the region disable fence, with the settings of ``syn/pnr/units.txt``. The APB
-sub-block has since taken PWDATA for the port check of an OWNER write, so ``make pnr-report``
-reports its record as stale, while the other three and the isolation sub-block stay current. They took 4, 5,
-25 and 42 minutes with 4 threads on a machine busy with test runs, and peaked at 1.1, 1.4, 3.4 and
-4.3 GB. The regions sub-block's detailed routing came down from 1,774 violations to none in six
+The register control and regions sub-blocks were laid out on the RTL of commit 9fd714a, after the
+region disable fence, with the settings of ``syn/pnr/units.txt``, in 25 and 42 minutes with 4
+threads, peaking at 3.4 and 4.3 GB. The decode and APB sub-blocks were laid out again under the
+current constraints, the APB sub-block with the port check of an OWNER write, in 4 and 6 minutes
+with 5 and 3 threads. The first APB run under these constraints, at the pin settings above without
+the clock-pin keep-out, kept one M4 spacing violation between the ``clk`` and ``rst_n`` pins at the
+die edge through its routing iterations and was stopped, so the unit now takes
+``CLOCK_PIN_KEEPOUT=1``. The regions sub-block's detailed routing came down from 1,774 violations to none in six
 iterations. Its first run, on an earlier RTL at the pin settings above without the clock-pin keep-out,
 had left two metal spacing violations on M5 between the clock pin and the ``decode_q`` pins beside
-it. The decode is combinational, so its hold figures are those of the port delays alone.
+it. The decode is combinational, so its hold figures come from its ports alone. Under the
+constraints of the earlier layouts, whose minimum port delays were 500 ps, they were +1,067.6 ps at
+the slow corner, and with the 30 ps minimum delays they are +86.4 ps.
 
 The register isolation sub-block was laid out again on the RTL of commit 8e84ac0, with the region
 disable fence, at 30% utilization with the pin settings above and ``CLOCK_PIN_KEEPOUT=1``, in 48
 minutes with 4 threads, peaking at 6.9 GB. The tables sub-block was laid out with the same settings
 on the RTL of commit 2944346 in 104 minutes with 4 threads beside a CI run and test builds, peaking
 at 14.4 GB, with the same cell count and slacks as its first layout (commit ef6693f, 71 minutes,
-before records were kept). The refresh tick generator was laid out again on the RTL of
-commit 8e84ac0 in 6 minutes, with the same figures as its layout on commit fdb9672. Its first
+before records were kept). The refresh tick generator was laid out again on commit 1b0a769, under the
+current constraints, in 8 minutes with 5 threads. Its tightest hold is now +6.9 ps at the slow
+corner, from the ``cfg_refresh`` input to a pace delay register, against +59.4 ps under the
+earlier constraints. Its first
 layout, of 334 cells, was made on an earlier RTL of the unit.
 
 The PC scheduler was laid out on the RTL of commit 8e84ac0, with idle row close and with the refresh
