@@ -106,7 +106,7 @@ counted.
 | cover points hit, none counted in reset | every one | 69 of 69 in the test plan, from the data of the CI run below | `make coverage` |
 | formal tasks | every one proved | 15 of 15 pass, bounded except the ready task (scheduler timing, recovery and refresh at 36, queue order at 16, internal invariants at 18, the oldest request's service bound at 74 with every spacing 1, isolation at 16, read tracker at 12 and 13, migration at 12 after a simulated start with any host traffic and at 22 with one host request), every cover reached; 438 s on 2 cores in the CI run below | `make formal` |
 | mutants killed, equivalent or waived (at most 2 waived) | every row | 34 of 34: 30 killed, 3 proved equivalent, 1 waived; of the 30 drawn rows 29 killed and 1 waived; 2,105 s on 2 cores in the CI run below | `make mutants` |
-| refresh tick generator, laid out | routed, no DRC, no negative slack | 869 cells, 103 um², setup +758 ps WC and +1,167 ps BC, hold +59 ps WC and +27 ps BC, 0 DRC, 0 unrouted (recorded) | `make pnr UNIT=refresh_tick`, `make pnr-report` |
+| refresh tick generator, laid out | routed, no DRC, no negative slack | 877 cells, 104 um², setup +736 ps WC and +1,155 ps BC, hold +7 ps WC and +18 ps BC, 0 DRC, 0 unrouted (recorded, current constraints) | `make pnr UNIT=refresh_tick`, `make pnr-report` |
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps; RTL before the R pick change, not laid out again | `make pnr UNIT=ingress_rd` |
 | ingress write path, laid out | as above | 55,165 cells, 7,271 um², setup +484 ps WC and +1,119 ps BC, hold +81 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=ingress_wr` with the pin settings of `doc/layout.rst` |
 | PC scheduler with refresh slice and its 32 clock gates, laid out | as above | 12,076 cells, 1,719 um², setup +272 ps WC and +1,231 ps BC, hold +56 ps WC and +27 ps BC, 0 DRC, 0 unrouted (recorded) | `make pnr UNIT=pc_sched`, `make pnr-report` |
@@ -114,7 +114,7 @@ counted.
 | data lane, laid out | as above | 29,547 cells and 13 macros, 5,512 um², setup +1,099 ps WC and +1,554 ps BC, hold +55 ps WC and +6 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=data_lane` with the pin settings of `doc/layout.rst` |
 | address map read pipeline, laid out | as above | 19,063 cells, 1,679 um², setup +777 ps WC and +1,407 ps BC, hold +97 ps WC and +45 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=addr_map PARAMS="HAS_DATA 0" FLOW_VARIANT=read CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` |
 | migration engine, laid out | as above | 35,766 cells (copy buffer in flops), 4,085 um², setup +925 ps WC and +1,655 ps BC, hold +84 ps WC and +30 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=migrate CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` and `CORE_UTILIZATION=30` |
-| register block sub-blocks, laid out | as above | decode 246 cells, APB 692 cells (before the OWNER port check, so its record is stale), control 7,414 cells (944 um², setup +686 ps WC and +1,142 ps BC, hold +84 ps WC and +38 ps BC), regions 8,347 cells (931 um², setup +689 ps WC and +1,086 ps BC, hold +104 ps WC and +47 ps BC), isolation 20,255 cells (2,279 um², setup +498 ps WC and +998 ps BC, hold +106 ps WC and +49 ps BC), tables 43,554 cells (5,053 um², setup +317 ps WC and +906 ps BC, hold +111 ps WC and +51 ps BC); each with 0 DRC and 0 unrouted, all six recorded and five current | `make pnr UNIT=regs_<name>` with the settings of `syn/pnr/units.txt`, `make pnr-report` |
+| register block sub-blocks, laid out | as above | decode 246 cells (20 um², setup +1,094 ps WC and +1,315 ps BC, hold +86 ps WC and +39 ps BC) and APB 752 cells (72 um², setup +1,192 ps WC and +1,361 ps BC, hold +12 ps WC and +21 ps BC) under the current constraints, control 7,414 cells (944 um², setup +686 ps WC and +1,142 ps BC, hold +84 ps WC and +38 ps BC), regions 8,347 cells (931 um², setup +689 ps WC and +1,086 ps BC, hold +104 ps WC and +47 ps BC), isolation 20,255 cells (2,279 um², setup +498 ps WC and +998 ps BC, hold +106 ps WC and +49 ps BC), tables 43,554 cells (5,053 um², setup +317 ps WC and +906 ps BC, hold +111 ps WC and +51 ps BC); each with 0 DRC and 0 unrouted, all six recorded, the last four under the earlier port constraints and so stale | `make pnr UNIT=regs_<name>` with the settings of `syn/pnr/units.txt`, `make pnr-report` |
 | small build from X in Icarus, control outputs known after reset | every one | met (551,960 cells with 640 clock gates) | `make gate` |
 | small build netlist, one top-level test | passes | one_pc_single passes on the 551,960-cell netlist with its clock gates (1,307 cycles in 4.8 s, after a 22.0-minute, 4.2 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,989,135 (the ingress 98,604 per port, the PC scheduler 11,055 per PC in this flow's mapping, the stack router 83,851 per stack, the register block 71,702) | `make synth` |
@@ -143,8 +143,11 @@ against a run with no migration. Half of port 0's bursts go to region 0 (outside
 the small build), and every other burst to its port's second granule.
 
 A layout marked recorded has its reports in `syn/pnr/records`, and `make pnr-report` checks it
-against the current RTL. The other layout rows were made before records were kept, their build
-folders are gone, and `make pnr-report` lists those units as missing until they are laid out again.
+against the current RTL and constraints. The other layout rows were made before records were kept,
+their build folders are gone, and `make pnr-report` lists those units as missing until they are laid
+out again. Every layout row not marked with the current constraints was made when the minimum port
+delay equalled the maximum (500 ps) and ports had no driving cell or load, so its hold figures at the
+ports say nothing.
 
 `make synth` synthesizes each distinct unit once and multiplies by its instance count, because the
 flattened design did not fit in memory here. It maps with ABC's speed script, so its PC scheduler
