@@ -7,7 +7,7 @@ JOBS        ?= $(shell nproc)
 COVERAGE    ?= 1
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth-pc synth pnr pnr-clean pnr-all pnr-report gate model clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth-pc synth pnr pnr-eco pnr-clean pnr-all pnr-report gate model clean
 
 all: lint test elab
 
@@ -73,6 +73,13 @@ pnr:
 	   echo "build $(if $(BUILD),$(BUILD),large)"; \
 	   if [ -n "$$(git status --porcelain -- rtl syn/pnr ":!syn/pnr/records" 2>/dev/null)" ]; then echo "tree modified"; else echo "tree clean"; fi; \
 	 } > $(PNR_SOURCE)
+	$(PNR_FLOW) finish
+	python3 syn/pnr_record.py $(BUILD_DIR)/pnr $(UNIT) $(PNR_VARIANT)
+
+# A routed layout whose detailed routing kept a few violations can have the nets of ECO_NETS ripped
+# up and routed again, after which the steps from fill on are run again and the record is written.
+pnr-eco:
+	ECO_NETS='$(ECO_NETS)' $(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/pnr/eco_route.tcl RUN_LOG_NAME_STEM=5_2_route_eco run
 	$(PNR_FLOW) finish
 	python3 syn/pnr_record.py $(BUILD_DIR)/pnr $(UNIT) $(PNR_VARIANT)
 

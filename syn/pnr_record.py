@@ -40,6 +40,10 @@ def main():
     if record.exists():
         shutil.rmtree(record)
     record.mkdir(parents=True)
+    # An ECO after routing leaves its log, whose violation count replaces the flow's routing count.
+    eco_log = logs / "5_2_route_eco.log"
+    if eco_log.is_file():
+        copies[eco_log] = "5_2_route_eco.log"
     for path, name in copies.items():
         shutil.copyfile(path, record / name)
     rtlil = canonical(results / "1_1_yosys_canonicalize.rtlil")

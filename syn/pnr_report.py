@@ -62,12 +62,19 @@ def unit_figures(record):
     final = read_json(final_path)
     route = read_json(route_path)
     slack, unrouted = read_signoff(record / "6_signoff.rpt")
+    drc = metric(route, "detailedroute__route__drc_errors", route_path)
+    eco_path = record / "5_2_route_eco.log"
+    if eco_path.is_file():
+        counts = re.findall(r"^eco: violations (\d+)$", eco_path.read_text(), re.MULTILINE)
+        if not counts:
+            raise MissingReport(f"no violation count in {eco_path}")
+        drc = int(counts[-1])
     return {
         "cells": metric(final, "finish__design__instance__count__stdcell", final_path),
         "macros": metric(final, "finish__design__instance__count__macros", final_path),
         "area": metric(final, "finish__design__instance__area", final_path),
         "slack": slack,
-        "drc": metric(route, "detailedroute__route__drc_errors", route_path),
+        "drc": drc,
         "unrouted": unrouted,
     }
 
