@@ -7,7 +7,7 @@ JOBS        ?= $(shell nproc)
 COVERAGE    ?= 1
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth-pc synth pnr pnr-clean pnr-all pnr-report gate model clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth-pc synth sta-top pnr pnr-clean pnr-all pnr-report gate model clean
 
 all: lint test elab
 
@@ -56,6 +56,12 @@ synth-pc:
 
 synth:
 	bash syn/synth_all.sh $(BUILD_DIR)/synth
+
+# Each unit synthesis takes up to 1.5 GB, so the top-level run maps three at a time by default.
+STA_JOBS ?= 3
+
+sta-top:
+	JOBS=$(STA_JOBS) bash syn/sta_top.sh $(BUILD_DIR)/sta_top
 
 # LAYOUT AND GATE LEVEL
 UNIT      ?= ingress_rd

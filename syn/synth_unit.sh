@@ -28,9 +28,20 @@ done
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 
 # The RAM wrapper is replaced by its synthesis view around a black-box macro, so memories are not
-# built from flops.
+# built from flops. RAM_VIEW=layout takes the layout view instead, whose register-file macros have
+# liberty views, so that a top-level run can time the paths into and out of them.
 files=$(sed "s|^|$repo/|" "$repo/rtl/hbc_${build}.f" | grep -v 'hbc_ram_1r1w.sv' | tr '\n' ' ')
-files+=" $repo/syn/top/hbc_ram_1r1w_macro.sv $repo/syn/top/hbc_ram_macro.sv"
+macro_libs=()
+if [ "${RAM_VIEW:-macro}" = layout ]; then
+  files+=" $repo/rtl/prim/hbc_ram_1r1w_asap7.sv"
+  macro_libs=("$lib_dir/fakeregfile_128x64.lib" "$lib_dir/fakeregfile_32x46.lib")
+else
+  files+=" $repo/syn/top/hbc_ram_1r1w_macro.sv $repo/syn/top/hbc_ram_macro.sv"
+fi
+macro_reads=""
+for lib in "${macro_libs[@]}"; do
+  macro_reads+="read_liberty -lib $lib; "
+done
 
 # SYNTHESIS
 # The mapping script is the flow's own speed script, which buffers and sizes as it maps.
@@ -38,6 +49,7 @@ printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > "$out/abc.constr
 # The clock-gate wrapper instantiates the integrated clock gate, read here as a black box.
 yosys -l "$out/synth.log" -q -p "
   read_liberty -lib $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  $macro_reads
   read_slang -D HBC_ICG_CELL --top $top $params $files
   hierarchy -check -top $top
   synth -top $top
@@ -52,7 +64,7 @@ yosys -l "$out/synth.log" -q -p "
 
 # TIMING
 cat > "$out/sta.tcl" <<TCL
-foreach lib {${libs[*]}} { read_liberty \$lib }
+foreach lib {${libs[*]} ${macro_libs[*]}} { read_liberty \$lib }
 read_verilog $out/netlist.v
 link_design $top
 read_sdc $repo/syn/top/constraint.sdc

@@ -1,11 +1,12 @@
-set clk_period 2500
-set io_delay [expr {$clk_period * 0.2}]
+# The top level and every unit share the constraints of the unit layouts. Those name the design
+# through the flow's environment, which is set here from the linked design when it is missing.
+if {![info exists ::env(DESIGN_NAME)]} {
+  set ::env(DESIGN_NAME) [current_design]
+}
+source [file join [file dirname [info script]] .. pnr constraint.sdc]
 
-create_clock -name core_clock -period $clk_period [get_ports clk]
-
-# Reset is asynchronous and unbuffered before placement, so it is not timed here.
+# RESET
+# A unit's reset port drives every flop of the unit on one net, which is buffered only in layout,
+# so it is not timed before placement. In the top it only reaches the reset synchronizer, and the
+# synchronized reset is timed.
 set_false_path -from [get_ports rst_n]
-
-set data_inputs [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports rst_n]]
-set_input_delay $io_delay -clock core_clock $data_inputs
-set_output_delay $io_delay -clock core_clock [all_outputs]
