@@ -57,8 +57,8 @@ synth-pc:
 synth:
 	bash syn/synth_all.sh $(BUILD_DIR)/synth
 
-# Each unit synthesis takes up to 1.5 GB, so the top-level run maps three at a time by default.
-STA_JOBS ?= 3
+# The top-level run shares the machine with a layout and a two-core CI run, so it takes two cores.
+STA_JOBS ?= 2
 
 sta-top:
 	JOBS=$(STA_JOBS) bash syn/sta_top.sh $(BUILD_DIR)/sta_top

@@ -96,6 +96,53 @@ asynchronous and unbuffered before placement, so it is timed only in layout.
 Both corners are timed in every step from floorplan on, with the slow libraries (``WC``, SS at
 0.63 V and 100 C) and the fast ones (``BC``, FF at 0.77 V and 25 C).
 
+Paths between units are timed only before placement, by ``make sta-top``. We reduce every distinct
+unit netlist of the large build to an OpenSTA timing model at each corner, with the unit's own
+reset port false as in the synthesis runs. A model keeps the setup and hold time of every input,
+the clock-to-output and input-to-output delays as tables of load, and the pin capacitances. The
+top level is then linked with every unit instance as a cell of its model and timed against
+``syn/top/constraint.sdc``, with the synchronized reset false for the same reason. On the
+refresh tick generator the model gives the setup slack of the netlist to within 30 ps. The last
+run gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - corner
+     - worst setup slack
+     - setup TNS
+     - worst hold slack
+   * - WC
+     - -659.3 ps
+     - -82,058 ps (320 endpoints)
+     - 36.0 ps
+   * - BC
+     - 483.4 ps
+     - 0 ps
+     - 5.5 ps
+
+It took about an hour on two cores, about 25 min for the models of each corner and 4 min for
+the top-level run of each corner, and no process took more than 0.7 GB. Every failing endpoint is
+a PC scheduler input at the end of a wide top-level net, either a ``sched_timing`` bit into 64
+schedulers (up to 291 fF) or ``cfg_refresh`` into 66 pins followed by ``tick`` into 32 schedulers.
+At the load of a unit run these drivers take 118 to 141 ps, so the failures are load on unbuffered
+nets and not logic depth, and a top-level buffer tree is expected to close them.
+
+The run does not cover the following:
+
+- wires, since no net has RC before placement
+- clock skew between units, since the clock is ideal, so hold across units after clock tree
+  synthesis is not signed off here
+- top-level buffering, since every top-level net is one driver into all its sinks, far past the
+  load range of the driver's tables
+- hold through a model, which is optimistic because the model keeps the longest path of its
+  corner for every clock-to-output and input-to-output delay (by up to 345 ps on the refresh
+  tick generator)
+
+The worst hold slack at BC (5.5 ps, from ``hbc_drain`` into an ingress unit) is therefore not a
+sign-off figure. Hold at the unit boundaries is covered instead by the 30 ps minimum port delays
+of the unit runs.
+
 RAM macros
 ----------
 

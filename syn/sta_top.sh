@@ -1,18 +1,18 @@
 #!/usr/bin/env bash
-# Times the paths between the units of the large build over their synthesized netlists.
+# Times the paths between the units of the large build over timing models of the units.
 set -euo pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
 out=$(realpath -m "${1:-$repo/build/sta_top}")
 build=${2:-large}
-jobs=${JOBS:-3}
+jobs=${JOBS:-2}
 flow="${FLOW_HOME:?FLOW_HOME is not set}"
 lib_dir="$flow/platforms/asap7/lib/NLDM"
 export TMPDIR=/tmp
 export TERM="${TERM:-xterm}"
 [ "$TERM" = dumb ] && export TERM=xterm
-export DESIGN_NAME=hbc_top
-mkdir -p "$out/units"
+mkdir -p "$out/units" "$out/models"
+start=$(date +%s)
 
 # UNITS
 # name, top module, parameters. Every distinct parameter set of the build is mapped once. The
@@ -23,79 +23,79 @@ units=(
   "ingress_1 hbc_ingress -GPORT_ID=1"
   "ingress_2 hbc_ingress -GPORT_ID=2"
   "ingress_3 hbc_ingress -GPORT_ID=3"
-  "pc_sched hbc_pc_sched"
   "router hbc_stack_router"
+  "drain hbc_drain"
   "map_read hbc_addr_map -GMIGRATION=0 -GHAS_DATA=0"
   "map_write hbc_addr_map -GMIGRATION=0 -GHAS_DATA=1"
   "map_migrate hbc_addr_map -GMIGRATION=1 -GHAS_DATA=1"
-  "data_lane hbc_data_lane"
   "migrate hbc_migrate"
+  "data_lane hbc_data_lane"
   "rebalancer hbc_rebalancer"
+  "pc_sched hbc_pc_sched"
   "regs_tables hbc_regs_tables"
   "regs_regions hbc_regs_regions"
   "regs_isolation hbc_regs_isolation"
   "regs_control hbc_regs_control"
   "regs_apb hbc_regs_apb"
   "regs_decode hbc_regs_decode"
-  "drain hbc_drain"
   "refresh_tick hbc_refresh_tick"
   "sched_derive hbc_sched_derive"
   "rst_sync hbc_rst_sync"
 )
 [ "$build" = large ] || { echo "sta_top: only the large build has this unit list"; exit 1; }
 
+libs() {
+  local corner=$1
+  echo "$lib_dir/asap7sc7p5t_AO_RVT_${corner}_nldm_211120.lib.gz" \
+    "$lib_dir/asap7sc7p5t_INVBUF_RVT_${corner}_nldm_220122.lib.gz" \
+    "$lib_dir/asap7sc7p5t_OA_RVT_${corner}_nldm_211120.lib.gz" \
+    "$lib_dir/asap7sc7p5t_SEQ_RVT_${corner}_nldm_220123.lib" \
+    "$lib_dir/asap7sc7p5t_SIMPLE_RVT_${corner}_nldm_211120.lib.gz"
+}
+macro_libs="$lib_dir/fakeregfile_128x64.lib $lib_dir/fakeregfile_32x46.lib"
+
 # UNIT SYNTHESIS
 # Each unit is mapped by the unit script with the layout view of the RAM wrapper, whose
-# register-file macros have liberty views.
-printf '%s\n' "${units[@]}" | RAM_VIEW=layout xargs -P "$jobs" -L 1 bash -c '
+# register-file macros have liberty views. A unit whose netlist is newer than every RTL file is
+# not mapped again.
+newest_rtl=$(sed "s|^|$repo/|" "$repo/rtl/hbc_${build}.f" | xargs ls -t "$repo/rtl/prim/hbc_ram_1r1w_asap7.sv" | head -1)
+for entry in "${units[@]}"; do
+  read -r name top params <<<"$entry"
+  if [ "$out/units/$name/netlist.v" -nt "$newest_rtl" ] && grep -q '^synth_unit: top=' "$out/units/$name.log" 2>/dev/null; then
+    continue
+  fi
+  echo "$name $top $params"
+done | RAM_VIEW=layout xargs -r -P "$jobs" -L 1 bash -c '
   name=$0; top=$1; shift
   bash "'"$repo"'/syn/synth_unit.sh" "'"$out"'/units/$name" '"$build"' "$top" "$*" \
     > "'"$out"'/units/$name.log" 2>&1 || true
 ' || true
-reads=""
 for entry in "${units[@]}"; do
   read -r name top params <<<"$entry"
   grep -q '^synth_unit: top=' "$out/units/$name.log" \
     || { echo "sta_top: unit $name failed (see $out/units/$name.log)"; exit 1; }
-  reads+="read_verilog $out/units/$name/netlist.v; rename $top hbc_unit_$name; "
 done
 
 # TOP LEVEL
-libs_ss=(
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
-libs_ff=(
-  "$lib_dir/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz"
-)
-macro_libs=("$lib_dir/fakeregfile_128x64.lib" "$lib_dir/fakeregfile_32x46.lib")
+# The top is elaborated with every unit as a black box and its own logic is mapped as the units
+# are. Each unit instance becomes a cell of its parameter set's model.
+blackboxes=""
+for top in $(printf '%s\n' "${units[@]}" | awk '{print $2}' | sort -u); do
+  blackboxes+=" --blackboxed-module $top"
+done
 lib_args=""
 lib_reads=""
-for lib in "${libs_ss[@]}"; do
+for lib in $(libs SS); do
   lib_args+=" -liberty $lib"
   lib_reads+="read_liberty -lib $lib; "
 done
-for lib in "${macro_libs[@]}"; do
+for lib in $macro_libs; do
   lib_reads+="read_liberty -lib $lib; "
 done
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 files=$(sed "s|^|$repo/|" "$repo/rtl/hbc_${build}.f" | grep -v 'hbc_ram_1r1w.sv' | tr '\n' ' ')
 files+=" $repo/rtl/prim/hbc_ram_1r1w_asap7.sv"
-blackboxes=""
-for top in $(printf '%s\n' "${units[@]}" | awk '{print $2}' | sort -u); do
-  blackboxes+=" --blackboxed-module $top"
-done
 printf 'set_driving_cell BUFx2_ASAP7_75t_R\nset_load 3.898\n' > "$out/abc.constr"
-
-# The top is elaborated with every unit as a black box and its own logic is mapped as the units
-# are. Each unit instance then takes the netlist of its parameter set.
 yosys -l "$out/synth.log" -q -p "
   $lib_reads
   read_slang -D HBC_ICG_CELL --top hbc_top $blackboxes $files
@@ -134,133 +134,123 @@ yosys -l "$out/synth.log" -q -p "
   write_rtlil $out/top.il
 " || { echo "sta_top: top-level synthesis failed (see $out/synth.log)"; exit 1; }
 
-# The unit cells still carry the parameters of their elaboration, which a mapped netlist does not
-# take, so they are dropped before the netlists are linked.
+# The unit cells still carry the parameters of their elaboration, which a model does not take.
 sed -i '/^    parameter /d' "$out/top.il"
-yosys -l "$out/link.log" -q -p "
-  $lib_reads
-  read_rtlil $out/top.il
-  $reads
-  hierarchy -check -top hbc_top
-  tee -o $out/stat.txt stat -top hbc_top $lib_args
-  write_verilog -noattr -noexpr $out/netlist.v
-" || { echo "sta_top: netlist link failed (see $out/link.log)"; exit 1; }
+yosys -l "$out/write.log" -q -p "read_rtlil $out/top.il; write_verilog -noattr -noexpr $out/top.v" \
+  || { echo "sta_top: top-level netlist failed (see $out/write.log)"; exit 1; }
 
-# BUFFERED NETS
-# A top level buffers its wide nets, which the unit mapping cannot do. The resizer's gain-based
-# buffering works before placement, so with no wire load, and splits every net that is over the
-# slew, capacitance or fan-out limit of the slow corner into a tree at a gain of 4. Every cell but
-# the buffers is marked don't-use first, so the unit logic is neither resized nor restructured.
-libs_ss+=("${macro_libs[@]}")
-libs_ff+=("${macro_libs[@]}")
-cat > "$out/buffer.tcl" <<TCL
-read_lef $flow/platforms/asap7/lef/asap7_tech_1x_201209.lef
-read_lef $flow/platforms/asap7/lef/asap7sc7p5t_28_R_1x_220121a.lef
-read_lef $flow/platforms/asap7/lef/fakeregfile_128x64.lef
-read_lef $flow/platforms/asap7/lef/fakeregfile_32x46.lef
-foreach lib {${libs_ss[*]}} { read_liberty \$lib }
-read_verilog $out/netlist.v
-link_design hbc_top
+# UNIT MODELS
+# Each unit netlist is abstracted at each corner with its own constraints, so its reset port is
+# false there. The model maker can drop the clock-to-output arc of an output that also has an
+# arc from an input, so a second model is made with every input false and its clocked arcs are
+# added to the first. Both take the longest path of the corner, which makes hold through a model
+# optimistic. A model newer than its netlist is not made again.
+for corner in SS FF; do
+  for entry in "${units[@]}"; do
+    read -r name top params <<<"$entry"
+    dir="$out/models/${name}_$corner"
+    if [ "$dir/model.lib" -nt "$out/units/$name/netlist.v" ]; then
+      continue
+    fi
+    mkdir -p "$dir"
+    cat > "$dir/model.tcl" <<TCL
+foreach lib {$(libs $corner) $macro_libs} { read_liberty \$lib }
+read_verilog $out/units/$name/netlist.v
+link_design $top
 read_sdc $repo/syn/top/constraint.sdc
-set fixed {}
-foreach cell [get_lib_cells */*] {
-  set name [get_name \$cell]
-  if {![string match BUFx*_ASAP7_75t_R \$name] || [string match *xp* \$name]} {
-    lappend fixed \$cell
-  }
-}
-set_dont_use \$fixed
-repair_design -pre_placement -buffer_gain 4
-write_verilog $out/netlist_buffered.v
+write_timing_model -library_name hbc_unit_${name}_$corner -cell_name hbc_unit_$name $dir/full.lib
+set_false_path -from [all_inputs -no_clocks]
+write_timing_model -library_name hbc_unit_${name}_$corner -cell_name hbc_unit_$name $dir/clocked.lib
 exit
 TCL
-/usr/bin/time -v openroad -no_splash -exit "$out/buffer.tcl" > "$out/buffer.log" 2> "$out/buffer.time" \
-  || { echo "sta_top: buffering failed (see $out/buffer.log)"; exit 1; }
-
-# TIMING
-# Each corner is timed in its own run to halve the peak memory, with an ideal clock and no wire
-# load. The register-file macros have one view, which serves both corners.
-for corner in WC BC; do
-  if [ "$corner" = WC ]; then libs=("${libs_ss[@]}"); else libs=("${libs_ff[@]}"); fi
-  cat > "$out/sta_$corner.tcl" <<TCL
-foreach lib {${libs[*]}} { read_liberty \$lib }
-read_verilog $out/netlist_buffered.v
-link_design hbc_top
-read_sdc $repo/syn/top/constraint.sdc
-puts [format "$corner worst_setup_slack %.1f tns_setup %.1f worst_hold_slack %.1f tns_hold %.1f" \
-  [sta::worst_slack -max] [sta::total_negative_slack -max] \
-  [sta::worst_slack -min] [sta::total_negative_slack -min]]
-foreach delay {max min} {
-  report_checks -path_delay \$delay -group_path_count 2000 -endpoint_path_count 1 \
-    -format full -fields {fanout capacitance} -digits 1 > $out/paths_${corner}_\$delay.txt
-}
-exit
-TCL
-  /usr/bin/time -v sta -no_splash -exit "$out/sta_$corner.tcl" > "$out/sta_$corner.log" \
-    2> "$out/sta_$corner.time" || { echo "sta_top: timing failed (see $out/sta_$corner.log)"; exit 1; }
+    echo "$dir"
+  done
+done | env -u DESIGN_NAME xargs -r -P "$jobs" -I {} bash -c '
+  rm -f {}/model.lib
+  /usr/bin/time -v sta -no_splash -exit {}/model.tcl > {}/model.log 2> {}/model.time \
+    && python3 "'"$repo"'/syn/sta_model_merge.py" {}/full.lib {}/clocked.lib {}/model.lib >> {}/model.log
+' || true
+for corner in SS FF; do
+  for entry in "${units[@]}"; do
+    read -r name top params <<<"$entry"
+    [ -s "$out/models/${name}_$corner/model.lib" ] \
+      || { echo "sta_top: no $corner model of $name (see $out/models/${name}_$corner/model.log)"; exit 1; }
+  done
 done
 
-# CROSS-UNIT PATHS
-# A path crosses units when its pins lie in more than one unit instance. Its delay is split by the
-# unit of each pin, and the worst path of every pair of start and end units is kept.
-for report in "$out"/paths_*_*.txt; do
+# TIMING
+# Each corner is timed with an ideal clock and no wire load, and the models carry the pin caps.
+for corner in WC BC; do
+  if [ "$corner" = WC ]; then lib_corner=SS; else lib_corner=FF; fi
+  models=""
+  for entry in "${units[@]}"; do
+    models+=" $out/models/${entry%% *}_$lib_corner/model.lib"
+  done
+  STA_CORNER=$corner STA_LIBS="$(libs $lib_corner) $models" STA_NETLIST="$out/top.v" STA_OUT="$out" \
+    STA_SDC="$repo/syn/top/constraint.sdc" /usr/bin/time -v sta -no_splash -exit "$repo/syn/sta_top.tcl" \
+    > "$out/sta_$corner.log" 2> "$out/sta_$corner.time" \
+    || { echo "sta_top: timing failed (see $out/sta_$corner.log)"; exit 1; }
+done
+
+# PATH SPLITS
+# Each arc of a path is charged to the unit instance of its output pin, and the setup or hold
+# time at the end to the capturing unit. Every pin that drives a top-level net is listed with its
+# fan-out and load.
+for report in "$out"/paths_*.txt "$out"/named_*.txt; do
   awk -v name="$(basename "$report" .txt)" '
-    function unit(pin, parts, n) {
+    function owner(pin, parts, n) {
       n = split(pin, parts, "/")
-      if (n == 1) return "port"
-      if (n == 2) return "top"
-      gsub(/\\/, "", parts[1])
-      return parts[1]
+      return n == 1 ? "port" : parts[1]
     }
-    /^Startpoint:/ { split("", share); order = ""; first = ""; last = ""; units = 0; data = 1 }
+    function charge(unit, delay) {
+      if (!(unit in share)) { share[unit] = 0; order = order " " unit }
+      share[unit] += delay
+    }
+    /^Startpoint:/ { start = $2; order = ""; nets = ""; split("", share); data = 1 }
+    /^Endpoint:/ { end = $2 }
     /data arrival time/ { data = 0 }
-    data && / [\^v] / && /\(/ {
+    data && / [\^v] / {
       for (i = 1; i <= NF; i++) if ($i == "^" || $i == "v") break
-      pin = $(i + 1); delay = $(i - 2)
-      if (pin ~ /^\(/ || $0 ~ /clock network delay|clock core_clock/) next
-      u = unit(pin)
-      if (!(u in share)) { share[u] = 0; order = order " " u; if (u != "top" && u != "port") units++ }
-      share[u] += delay
-      if (first == "") first = u
-      last = u
+      pin = $(i + 1)
+      capture = $0 ~ /external delay|\(in\)|\(out\)/ ? "port" : owner(pin)
+      charge(capture, $(i - 2))
+      if (i == 6) nets = nets sprintf(" %s(fanout=%s,cap=%s)", pin, $1, $2)
     }
+    /library setup time/ { charge(capture, -$1) }
+    /library hold time/ { charge(capture, $1) }
     /slack \((MET|VIOLATED)\)/ {
-      if (units < 2) next
-      pair = first " -> " last
-      gsub(/\[[0-9]+\]/, "[*]", pair)
-      if (pair in worst) next
-      worst[pair] = $1
-      split(substr(order, 2), seen, " ")
-      split_text = ""
-      for (k = 1; k in seen; k++) split_text = split_text sprintf(" %s=%.1f", seen[k], share[seen[k]])
-      printf "%s slack=%s %s:%s\n", name, $1, pair, split_text
+      text = ""
+      n = split(substr(order, 2), seen, " ")
+      for (k = 1; k <= n; k++) text = text sprintf(" %s=%.1f", seen[k], share[seen[k]])
+      printf "%s slack=%s from=%s to=%s units:%s drivers:%s\n", name, $1, start, end, text, nets
     }
   ' "$report"
-done > "$out/cross_unit.txt"
+done > "$out/splits.txt"
 
 # SUMMARY
 grep -h '^WC \|^BC ' "$out/sta_WC.log" "$out/sta_BC.log" > "$out/summary.txt" || true
-grep -h 'RSZ-0038' "$out/buffer.log" >> "$out/summary.txt" || true
-for tool in buffer sta_WC sta_BC; do
+for tool in sta_WC sta_BC; do
   awk -v tool="$tool" '/Maximum resident/ {printf "%s peak_rss_mb %d\n", tool, $6 / 1024}
     /Elapsed/ {printf "%s elapsed %s\n", tool, $8}' "$out/$tool.time" >> "$out/summary.txt"
 done
+awk '/Maximum resident/ {if ($6 > peak) peak = $6} END {printf "models peak_rss_mb %d\n", peak / 1024}' \
+  "$out"/models/*/model.time >> "$out/summary.txt"
+echo "total elapsed_s $(( $(date +%s) - start ))" >> "$out/summary.txt"
 cat "$out/summary.txt"
-echo "sta_top: worst cross-unit paths (all in $out/cross_unit.txt)"
-for name in WC_max BC_max WC_min BC_min; do
-  grep "^paths_$name " "$out/cross_unit.txt" | sort -t= -k2 -g | head -5 || true
-done
 
 failed=0
-grep -q 'RSZ-0038' "$out/summary.txt" || { echo "sta_top: no buffering line"; failed=1; }
 for corner in WC BC; do
-  line=$(grep "^$corner " "$out/summary.txt" || true)
+  line=$(grep "^$corner worst_setup_slack" "$out/summary.txt" || true)
   [ -n "$line" ] || { echo "sta_top: no $corner slack line"; failed=1; continue; }
   for field in 3 7; do
     slack=$(awk -v f="$field" '{print $f}' <<<"$line")
+    [[ "$slack" =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || { echo "sta_top: unparsed $corner slack ($slack)"; failed=1; continue; }
     awk "BEGIN {exit !($slack < 0)}" && { echo "sta_top: negative slack at $corner ($slack ps)"; failed=1; }
+  done
+  for name in decode_tables_apb hot_tick_sched derive_sched tick_sched; do
+    grep -q "^$corner $name max slack" "$out/summary.txt" || { echo "sta_top: no $corner $name path"; failed=1; }
   done
 done
 [ "$(grep -c peak_rss_mb "$out/summary.txt")" -eq 3 ] || { echo "sta_top: no memory figure"; failed=1; }
-[ "$failed" -eq 0 ] && echo "sta_top: build=$build pass (buffered nets, ideal clock, no wire load)"
+[ "$failed" -eq 0 ] && echo "sta_top: build=$build pass (unit models, unbuffered top-level nets, ideal clock, no wire load)"
 [ "$failed" -eq 0 ]
