@@ -7,7 +7,7 @@ JOBS        ?= $(shell nproc)
 COVERAGE    ?= 1
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth-pc synth pnr pnr-eco pnr-clean pnr-all pnr-report gate model clean
+.PHONY: all lint lint-verilator lint-slang test coverage elab formal mutants synth-pc synth sta-top pnr pnr-eco pnr-clean pnr-all pnr-report gate model clean
 
 all: lint test elab
 
@@ -56,6 +56,12 @@ synth-pc:
 
 synth:
 	bash syn/synth_all.sh $(BUILD_DIR)/synth
+
+# The top-level run shares the machine with a layout and a two-core CI run, so it takes two cores.
+STA_JOBS ?= 2
+
+sta-top:
+	JOBS=$(STA_JOBS) bash syn/sta_top.sh $(BUILD_DIR)/sta_top
 
 # LAYOUT AND GATE LEVEL
 UNIT      ?= ingress_rd
