@@ -46,9 +46,9 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - Equivalent mutants are proved with the equivalence passes of Yosys and a SymbiYosys miter, not with eqy or mcy, which the requirements name.
      - eqy cut the register block into 8,549 partitions and needed about 36 minutes per proof on one core, so rows 33 and 34 could not be proved in CI with it. The passes that eqy itself builds on prove them in 64 to 95 s per build. Row 32 holds only in the block, so its miter assumes that every table entry's stack is below NUM_STACKS, which bound checker assertions check in simulation only (with PWDATA held from the setup to the access phase, as APB requires and ``a_pwdata_after_setup`` checks). The miter's lemmas name the map's stage registers, so a rename in the RTL breaks it until it is updated.
    * - Paths between units have no setup or hold sign-off.
-     - Every unit is laid out and timed alone against 500 ps maximum input and output delays, so a path that leaves one unit through its output logic and reaches a register of the next through that unit's input logic is allowed up to 4,000 ps by the two runs. The register decode into the register tables and the APB read flop, the refresh tick generator between the rebalancer's hot flag and the schedulers, and the ``sched_timing`` register bank that fans out to every scheduler are such paths. The 30 ps minimum delays at every port let each layout check hold against a neighbouring register, but this composes only while the top-level clock tree brings the edge to a receiving unit no later than to the sending unit plus that unit's own clock latency, and no top-level clock tree is built. A timing run of the whole large build over its synthesized units (2,021,708 cells) fitted in 8.4 GB unbuffered and was swamped by the unbuffered synchronized reset net (93,734 sinks on one inverter), and OpenROAD's ``repair_design`` on it passed 10.4 GB without finishing, so no path between units has a figure. Registering every boundary or giving each port its neighbour's budget would change most units and was not done. ``doc/layout.rst`` (Constraints) gives the port constraints.
+     - Every unit is laid out and timed alone against 500 ps maximum input and output delays, so a path that leaves one unit through its output logic and reaches a register of the next through that unit's input logic is allowed up to 4,000 ps by the two runs. The register decode into the register tables and the APB read flop, the refresh tick generator between the rebalancer's hot flag and the schedulers, and the ``sched_timing`` register bank that fans out to every scheduler are such paths. The 30 ps minimum delays at every port let each layout check hold against a neighbouring register, but this composes only while the top-level clock tree brings the edge to a receiving unit no later than to the sending unit plus that unit's own clock latency, and no top-level clock tree is built. ``make sta-top`` times the large build's top level over timing models of its synthesized units, before placement with an ideal clock. It misses setup at the slow corner by 659.3 ps (TNS -82,058 ps over 320 endpoints) and meets the fast corner (+483.4 ps setup, +5.5 ps hold). Every failing endpoint is a PC scheduler input at the end of an unbuffered top-level net, a ``sched_timing`` bit into 64 schedulers (up to 291 fF) or ``cfg_refresh`` through the tick generator's ``tick`` into 32, whose drivers take 118 to 141 ps at the load of a unit run, so a top-level buffer tree is expected to close them, but none is built. The named combinational chains meet with the nets as they are (decode to tables to the APB read flop +1,166.9 ps, the hot flag through the tick generator +1,033.7 ps). The run has no wires and no clock skew, and a model's hold figures are optimistic, so it is no sign-off. A first run over the flat synthesized netlist (2,021,708 cells) was swamped by the unbuffered synchronized reset net, and OpenROAD's ``repair_design`` on it passed 10.4 GB without finishing. Registering every boundary, replicating the ``sched_timing`` bank or giving each port its neighbour's budget would change units that are laid out already, and was not done. ``doc/layout.rst`` (Constraints) gives the port constraints.
    * - The thermal pin bound is checked from the rebalancer's ports only.
-     - The interface specification (Temperature) assumes that each ``hbm_temp`` bit reaches its first synchronizer flop within 0.5 ns. The layout constraint file sets this as a 500 ps maximum delay from the thermal pins, which the rebalancer's layout meets (the worst bit has 439 ps of slack at the slow corner) and ``make synth`` checks before placement. The wires from the block's pins to the rebalancer are part of no layout, so their share of the bound is not checked.
+     - The interface specification (Temperature) assumes that each ``hbm_temp`` bit reaches its first synchronizer flop within 0.5 ns. The layout constraint file sets this as a 500 ps maximum delay from the thermal pins, which the rebalancer's layout meets (the worst bit has 439 ps of slack at the slow corner) and ``make synth`` and ``make sta-top`` check before placement. The wires from the block's pins to the rebalancer are part of no layout, so their share of the bound is not checked.
    * - Not every unit has a finished layout on the current RTL, so ``make pnr-report`` fails and release 1.0 is not declared.
      - ``make pnr-report`` reads the layout records in ``syn/pnr/records`` and fails every layout of ``syn/pnr/units.txt`` that has no record or whose record no longer matches the RTL. The refresh tick generator, the PC scheduler and the register decode, control, regions, isolation and tables sub-blocks have current records. The APB sub-block's record, laid out at commit 9fd714a, went stale with the port check of an OWNER write and is to be laid out again. Layouts made before records were kept stayed in the build folder of the machine that made them, which was not kept, so the ingress read and write paths, the rebalancer, the data lane, the address map's read pipeline and the migration engine have figures in ``doc/layout.rst`` but no record, and are to be laid out again. Of these the ingress read path (R pick from the last winner), the rebalancer (start check of review row 22) and the migration engine (the budget in its start check) have changed since. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window and the urgent write rule (83,851 cells large) is to be laid out at the small build's 16 PCs (44,330 cells). A layout takes from a few minutes to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
    * - The gate-level run in Verilator is two-valued.

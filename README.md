@@ -78,7 +78,9 @@ and ccache, fails if Verilator, slang, Yosys, SymbiYosys or their solvers are mi
 | `make formal` | SymbiYosys proofs of the read tracker, isolation, PC scheduler and migration |
 | `make mutants` | 34 deliberate one-line RTL faults (30 drawn, 4 put back from an earlier draw), each applied to a copy of `rtl/` and run against one named test or proved equivalent |
 | `make synth-pc` | one PC scheduler with its refresh slice, large build, synthesized for ASAP7 and timed at 400 MHz |
-| `make synth` | the full large build synthesized for ASAP7 and timed at 400 MHz |
+| `make synth` | the full large build synthesized for ASAP7 and timed at 400 MHz, each unit alone |
+| `make sta-top` | the top level of the large build timed over timing models of its synthesized units at both corners, before placement |
+| `make pnr-eco UNIT=<unit> ECO_NETS="<nets>"` | reroutes the named nets of a finished layout, runs the steps after routing again and writes its record |
 | `make pnr UNIT=<unit>` | one unit through the OpenROAD flow on ASAP7 at 400 MHz, WC and BC corners; `make pnr-all` runs every layout of `syn/pnr/units.txt` with its settings, and `make pnr-report` gives a row for each of them from the records in `syn/pnr/records`, failing on any that is missing, stale or misses a check |
 | `make gate` | synthesizes the small build, checks its cell models against the platform's, checks from X in Icarus that it leaves reset with every control output known, then runs one top-level test on the netlist in Verilator |
 | `make model` | the Murphi models of the migration protocol (installs `rumur`) |
@@ -119,6 +121,7 @@ counted.
 | small build netlist, one top-level test | passes | one_pc_single passes on the 551,960-cell netlist with its clock gates (1,307 cycles in 4.8 s, after a 22.0-minute, 4.2 GB Verilator build) | `make gate` |
 | full large build, cells summed over units | none | 1,989,135 (the ingress 98,604 per port, the PC scheduler 11,055 per PC in this flow's mapping, the stack router 83,851 per stack, the register block 71,702) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz, each unit alone | 0 or more | +223.7 ps (migration engine, a register path through one inverter of 1,664 ps that drives a wide fan-out), stack router +375.9 ps, rebalancer +464.8 ps on the thermal pin bound | `make synth` |
+| full large build, paths between units, before placement | no negative slack at WC and BC | setup -659.3 ps WC (320 scheduler inputs at the end of unbuffered top-level nets, missed, listed) and +483.4 ps BC, hold +36.0 ps WC and +5.5 ps BC (optimistic through the models) | `make sta-top` |
 | `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 144.8 minutes on 2026-12-20 at commit 2944346 (506 passed, 0 failed, 4 known failures run), missed, listed, of which make test 98.4 minutes, mutants 2,105 s and formal 438 s, while a layout and six test and build runs shared the other six cores | `bash .ci/run` |
 
 The perf_full, perf_half_p99 and refresh_spread_p99 runs give each port two 256 MB granules, each
@@ -155,7 +158,7 @@ count differs from that of `make synth-pc`, which uses the flow's own synthesis 
 against the target. It was run on commit d6f71af in 1,619 s with two jobs, beside a layout and a
 two-core CI run. Each unit is timed alone against the port constraints of the layouts (500 ps
 maximum input and output delay), which do not add up to one period across a boundary, so paths
-between units have no setup or hold sign-off, before or after layout (`doc/layout.rst`,
+between units are timed only by `make sta-top`, before placement (`doc/layout.rst`,
 Constraints). The top level adds no logic between units except the OR of the four ingress isolation
 busy flags into the register block. The perf and migration figures are printed in
 `build/test_logs/top_large.log` and `top_mig_large.log`, each with its page policy. The large build's perf_full with idle row close (`dv/top/obj_large/Vtop +test=perf_full +seed=101 +idle_close=1`, run once by hand, not in the test list and not measured by a make target) gave R 0.928 to 0.937 and W 0.464 to 0.469 beats per cycle, and p99 249 against 256 cycles. The two-core CI run had its two cores to itself, while a layout, `make synth` and other tests ran on the other six.
@@ -175,6 +178,7 @@ Every missed target, listed failing test and open weakness is given with its rea
   deeper window was tried (`make test`),
 - CI took 144.8 minutes on two cores of a loaded machine, against the 120-minute limit and the
   half hour it aims at,
-- paths between units have no setup or hold sign-off, because the unit port budgets do not compose
-  and no top-level timing run has finished,
+- paths between units have no setup or hold sign-off after layout, because the unit port budgets do
+  not compose, and before placement the top level misses setup by 659.3 ps at the slow corner on
+  unbuffered top-level nets (`make sta-top`),
 - not every unit has a finished layout yet, so release 1.0 is not declared (`make pnr-report`).
