@@ -65,7 +65,7 @@ def unit_figures(record):
     drc = metric(route, "detailedroute__route__drc_errors", route_path)
     eco_path = record / "5_2_route_eco.log"
     if eco_path.is_file():
-        counts = re.findall(r"^eco: violations (\d+)$", eco_path.read_text(), re.MULTILINE)
+        counts = re.findall(r"Number of violations = (\d+)\.", eco_path.read_text())
         if not counts:
             raise MissingReport(f"no violation count in {eco_path}")
         drc = int(counts[-1])
