@@ -50,7 +50,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - The thermal pin bound is checked from the rebalancer's ports only.
      - The interface specification (Temperature) assumes that each ``hbm_temp`` bit reaches its first synchronizer flop within 0.5 ns. The layout constraint file sets this as a 500 ps maximum delay from the thermal pins, which the rebalancer's layout meets (the worst bit has 439 ps of slack at the slow corner) and ``make synth`` and ``make sta-top`` check before placement. The wires from the block's pins to the rebalancer are part of no layout, so their share of the bound is not checked.
    * - Not every unit has a finished layout on the current RTL, so ``make pnr-report`` fails and release 1.0 is not declared.
-     - ``make pnr-report`` reads the layout records in ``syn/pnr/records`` and fails every layout of ``syn/pnr/units.txt`` that has no record or whose record no longer matches the RTL. The refresh tick generator, the PC scheduler and the register decode, control, regions, isolation and tables sub-blocks have current records. The APB sub-block's record, laid out at commit 9fd714a, went stale with the port check of an OWNER write and is to be laid out again. Layouts made before records were kept stayed in the build folder of the machine that made them, which was not kept, so the ingress read and write paths, the rebalancer, the data lane, the address map's read pipeline and the migration engine have figures in ``doc/layout.rst`` but no record, and are to be laid out again. Of these the ingress read path (R pick from the last winner), the rebalancer (start check of review row 22) and the migration engine (the budget in its start check) have changed since. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window and the urgent write rule (83,851 cells large) is to be laid out at the small build's 16 PCs (44,330 cells). A layout takes from a few minutes to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
+     - ``make pnr-report`` reads the layout records in ``syn/pnr/records`` and fails every layout of ``syn/pnr/units.txt`` that has no record or whose record no longer matches the RTL. The constraint file gained minimum port delays, a driving cell and a load, which made every record before it stale. The refresh tick generator, the rebalancer and the register decode and APB sub-blocks were laid out again under it and have current records. The PC scheduler and the register control, regions, isolation and tables sub-blocks have records made under the earlier constraints and are to be laid out again. Layouts made before records were kept stayed in the build folder of the machine that made them, which was not kept, so the ingress read and write paths, the data lane, the address map's read pipeline and the migration engine have figures in ``doc/layout.rst`` but no record, and are to be laid out again. Of these the ingress read path (R pick from the last winner) and the migration engine (the budget in its start check) have changed since. The map's write and migration pipelines, the drain and the stack router at the small build's size have no finished layout. The write pipeline's one run with the clock-pin keep-out came down to one short on M6 in detailed routing and was stopped there, and the migration pipeline's one run with the one-track pin settings was ended by the memory limit beside other runs. The register block is laid out by its sub-blocks because its tables keep their size in the small build (71,048 cells large, 56,797 small); its largest sub-block, the tables, maps to 39,401 cells. The stack router with its window and the urgent write rule (83,851 cells large) is to be laid out at the small build's 16 PCs (44,330 cells). A layout takes from a few minutes to three hours and up to 18 GB here, so they run one at a time. ``doc/layout.rst`` lists each run.
    * - The gate-level run in Verilator is two-valued.
      - Only the Icarus reset check propagates X. In Verilator every flop starts from a random value drawn from the seed, so a dependence on initial state shows only for the seeds run.
    * - The migration map pipeline has no swap tail.
