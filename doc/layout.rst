@@ -394,16 +394,16 @@ its record as stale.
      - 0
      - 8e84ac0
    * - ``hbc_rebalancer``
-     - 18,685
+     - 18,636
      - 0
-     - 1,708
-     - +528.8
-     - +67.0
-     - +1,420.0
-     - +30.5
+     - 1,701
+     - +439.2
+     - +23.1
+     - +472.0
+     - +14.9
      - 0
      - 0
-     - none
+     - 1b0a769
    * - ``hbc_data_lane``
      - 29,547
      - 13
@@ -541,10 +541,18 @@ on commit 3ce1233, before idle row close, with 11,536 cells and setup +330.3 ps 
 on commit 014edea with 11,735 cells and setup +404.3 ps WC. A first run without the gate cells met
 with 11,937 cells, because the enable flops then carry their own multiplexers.
 
-The rebalancer took 69 minutes with 4 threads. Its worst setup path runs from the visited region
-to the slot bitmap, and its tightest hold is in the temperature synchronizer. It was laid out on
-the RTL of commit 5218f15, so its layout comes before the start check of review row 22 added one
-term to its start. The machine ran other builds and a second layout at the same time.
+The rebalancer was laid out under the current constraints on commit 1b0a769, with the start check
+of review row 22, in 124 minutes with 5 threads beside test builds and helper runs, and detailed
+routing peaked at 5.7 GB. Its worst setup path is now the thermal bound, from ``temperature[6]`` to
+its first synchronizer flop with 439.2 ps to spare, and its tightest hold is at the fast corner, from
+``cfg_rebal`` to the want register (+14.9 ps). The 30 ps minimum input delays added 4,711 hold and
+timing buffers. Detailed routing kept one short on M5 between ``cfg_cur_table[1460]`` and
+``cfg_cur_table[2611]`` from its 11th to its 60th iteration. The two nets were ripped up and routed
+again on the routed design, with the routing commands of ``syn/pnr/eco_route.tcl`` run by hand
+before ``make pnr-eco`` existed, in 25 minutes with 2 threads and no violation left, and the flow's
+steps from fill on were run again on the result. The record keeps the ECO's log, from which
+``make pnr-report`` takes the violation count. Its earlier layout, on commit 5218f15 before the
+start check and under the earlier constraints, met with 18,685 cells.
 
 The ingress write path took 150 minutes with 4 threads, 105 of them in detailed routing, which
 peaked at 17.2 GB. It was laid out on the RTL of commit f047552, and its RTL has not changed since.

@@ -112,7 +112,7 @@ counted.
 | ingress read path, 128-entry tracker, laid out | as above | 51,641 cells and 9 macros, 9,138 um², setup +381 ps WC and +1,141 ps BC, hold +82 ps WC and +14 ps BC, 0 DRC, 0 unrouted; the R selection loop has +513 ps; RTL before the R pick change, not laid out again | `make pnr UNIT=ingress_rd` |
 | ingress write path, laid out | as above | 55,165 cells, 7,271 um², setup +484 ps WC and +1,119 ps BC, hold +81 ps WC and +37 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=ingress_wr` with the pin settings of `doc/layout.rst` |
 | PC scheduler with refresh slice and its 32 clock gates, laid out | as above | 12,076 cells, 1,719 um², setup +272 ps WC and +1,231 ps BC, hold +56 ps WC and +27 ps BC, 0 DRC, 0 unrouted (recorded) | `make pnr UNIT=pc_sched`, `make pnr-report` |
-| rebalancer, laid out on the RTL before the start check of review row 22 | as above | 18,685 cells, 1,708 um², setup +529 ps WC and +1,420 ps BC, hold +67 ps WC and +31 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=rebalancer` with the pin settings of `doc/layout.rst` |
+| rebalancer, laid out | as above | 18,636 cells, 1,701 um², setup +439 ps WC and +472 ps BC (the thermal pin bound), hold +23 ps WC and +15 ps BC, 0 DRC after an ECO of one short, 0 unrouted (recorded, current constraints) | `make pnr UNIT=rebalancer` with the pin settings of `doc/layout.rst`, then `make pnr-eco UNIT=rebalancer`, `make pnr-report` |
 | data lane, laid out | as above | 29,547 cells and 13 macros, 5,512 um², setup +1,099 ps WC and +1,554 ps BC, hold +55 ps WC and +6 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=data_lane` with the pin settings of `doc/layout.rst` |
 | address map read pipeline, laid out | as above | 19,063 cells, 1,679 um², setup +777 ps WC and +1,407 ps BC, hold +97 ps WC and +45 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=addr_map PARAMS="HAS_DATA 0" FLOW_VARIANT=read CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` |
 | migration engine, laid out | as above | 35,766 cells (copy buffer in flops), 4,085 um², setup +925 ps WC and +1,655 ps BC, hold +84 ps WC and +30 ps BC, 0 DRC, 0 unrouted | `make pnr UNIT=migrate CLOCK_PIN_KEEPOUT=1` with the pin settings of `doc/layout.rst` and `CORE_UTILIZATION=30` |
