@@ -550,8 +550,8 @@ timing buffers. Detailed routing kept one short on M5 between ``cfg_cur_table[14
 ``cfg_cur_table[2611]`` from its 11th to its 60th iteration. The two nets were ripped up and routed
 again on the routed design, with the routing commands of ``syn/pnr/eco_route.tcl`` run by hand
 before ``make pnr-eco`` existed, in 25 minutes with 2 threads and no violation left, and the flow's
-steps from fill on were run again on the result. The record keeps the ECO's log, from which
-``make pnr-report`` takes the violation count. Its earlier layout, on commit 5218f15 before the
+steps from fill on were run again on the result. The record's ``eco.txt`` gives the rerouted nets and
+the router's last violation count, which ``make pnr-report`` takes. Its earlier layout, on commit 5218f15 before the
 start check and under the earlier constraints, met with 18,685 cells.
 
 The ingress write path took 150 minutes with 4 threads, 105 of them in detailed routing, which

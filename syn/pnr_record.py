@@ -3,6 +3,7 @@
 # constraints it was made from, so that make pnr-report can read it on any clone.
 
 import hashlib
+import re
 import shutil
 import sys
 from pathlib import Path
@@ -40,12 +41,19 @@ def main():
     if record.exists():
         shutil.rmtree(record)
     record.mkdir(parents=True)
-    # An ECO after routing leaves its log, whose violation count replaces the flow's routing count.
-    eco_log = logs / "5_2_route_eco.log"
-    if eco_log.is_file():
-        copies[eco_log] = "5_2_route_eco.log"
     for path, name in copies.items():
         shutil.copyfile(path, record / name)
+
+    # An ECO after routing is summed up from its log by the nets it rerouted and the router's last
+    # violation count, which replaces the flow's routing count.
+    eco_log = logs / "5_2_route_eco.log"
+    if eco_log.is_file():
+        text = eco_log.read_text()
+        nets = re.findall(r"^eco: ripped up (\S+)$", text, re.MULTILINE)
+        counts = re.findall(r"Number of violations = (\d+)\.", text)
+        if not nets or not counts:
+            raise SystemExit(f"pnr-record: no rerouted net or violation count in {eco_log}")
+        (record / "eco.txt").write_text(f"nets {' '.join(nets)}\nviolations {counts[-1]}\n")
     rtlil = canonical(results / "1_1_yosys_canonicalize.rtlil")
     (record / "design.txt").write_text(
         f"rtlil {digest(rtlil)}\nsdc {digest(sdc.read_text().splitlines())}\n")

@@ -63,12 +63,12 @@ def unit_figures(record):
     route = read_json(route_path)
     slack, unrouted = read_signoff(record / "6_signoff.rpt")
     drc = metric(route, "detailedroute__route__drc_errors", route_path)
-    eco_path = record / "5_2_route_eco.log"
+    eco_path = record / "eco.txt"
     if eco_path.is_file():
-        counts = re.findall(r"Number of violations = (\d+)\.", eco_path.read_text())
-        if not counts:
+        violations = read_fields(eco_path).get("violations")
+        if violations is None or not violations.isdigit():
             raise MissingReport(f"no violation count in {eco_path}")
-        drc = int(counts[-1])
+        drc = int(violations)
     return {
         "cells": metric(final, "finish__design__instance__count__stdcell", final_path),
         "macros": metric(final, "finish__design__instance__count__macros", final_path),
