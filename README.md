@@ -122,7 +122,7 @@ counted.
 | full large build, cells summed over units | none | 1,989,135 (the ingress 98,604 per port, the PC scheduler 11,055 per PC in this flow's mapping, the stack router 83,851 per stack, the register block 71,702) | `make synth` |
 | full large build, worst setup slack of any unit at 400 MHz, each unit alone | 0 or more | +223.7 ps (migration engine, a register path through one inverter of 1,664 ps that drives a wide fan-out), stack router +375.9 ps, rebalancer +464.8 ps on the thermal pin bound | `make synth` |
 | full large build, paths between units, before placement | no negative slack at WC and BC | setup -659.3 ps WC (320 scheduler inputs at the end of unbuffered top-level nets, missed, listed) and +483.4 ps BC, hold +36.0 ps WC and +5.5 ps BC (optimistic through the models) | `make sta-top` |
-| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 144.8 minutes on 2026-12-20 at commit 2944346 (506 passed, 0 failed, 4 known failures run), missed, listed, of which make test 98.4 minutes, mutants 2,105 s and formal 438 s, while a layout and six test and build runs shared the other six cores | `bash .ci/run` |
+| `bash .ci/run` on a clean clone, 2 cores (`taskset -c 0,1`) | inside the 120-minute CI limit, aiming at about 30 minutes | 144.8 minutes on 2026-12-20 at commit 2944346 (506 passed, 0 failed, 4 known failures run), missed, listed, of which make test 98.4 minutes, mutants 2,105 s and formal 438 s, while a layout and six test and build runs shared the other six cores; a run at ece49a7 on a machine loaded the same way was still in make test after 127 minutes | `bash .ci/run` |
 
 The perf_full, perf_half_p99 and refresh_spread_p99 runs give each port two 256 MB granules, each
 one region whose table places entry i on stack i mod 2 at slot i / 2 (slot i in the small build). A
