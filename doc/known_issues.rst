@@ -110,7 +110,7 @@ weaknesses we know of, each with its reason. A listed failing test is named in
    * - A migration line waits long behind a PC held full.
      - Each copy's fence waits for the requests in flight before it, and with one PC full the large build took about 500 cycles per line in router_hot_mig until the hot traffic was cut. No figure of the requirements bounds it, and the rate cap is met.
    * - The last two-core CI run took 144.8 minutes, past the 120-minute limit and the half hour it aims at.
-     - The run on 2026-12-20 at commit 2944346 took 8,687 s with ``taskset -c 0,1`` and passed every check (506 passed, 0 failed): make test 98.4 minutes (the large-build top-level benches 46.6, of which about 14 are their build, the large migration benches 25.2, the small-build top-level benches 15.1), mutants 35.1 and formal 7.3. A layout on four cores and six helper builds and test runs on the other two shared the machine, and the mutant run, which builds a copy of a bench per row, took 2,105 s against 876 s in a run on a less loaded machine, so part of the figure is the load. The run before, at commit b8eb283 on a similarly loaded machine, took 8,846 s. Since that run the suite gained fixed_long_read, fence_full_pool and start_past_budget at the top level. A run at commit ece49a7, with short_reset_rd_landing added, on two cores while a layout, ``make synth``, the top-level timing run and other runs shared the other six, passed lint, elab and every bench up to the small build's migration bench and was still in make test after 127 minutes (the large build's top-level benches took 3,640 s of it). It must be measured again on a quiet machine, and cut down if it stays over the limit.
+     - The run on 2026-12-20 at commit 2944346 took 8,687 s with ``taskset -c 0,1`` and passed every check (506 passed, 0 failed): make test 98.4 minutes (the large-build top-level benches 46.6, of which about 14 are their build, the large migration benches 25.2, the small-build top-level benches 15.1), mutants 35.1 and formal 7.3. A layout on four cores and six other builds and test runs on the other two shared the machine, and the mutant run, which builds a copy of a bench per row, took 2,105 s against 876 s in a run on a less loaded machine, so part of the figure is the load. The run before, at commit b8eb283 on a similarly loaded machine, took 8,846 s. Since that run the suite gained fixed_long_read, fence_full_pool and start_past_budget at the top level. A run at commit ece49a7, with short_reset_rd_landing added, on two cores while a layout, ``make synth``, the top-level timing run and other runs shared the other six, passed lint, elab and every bench up to the small build's migration bench and was still in make test after 127 minutes (the large build's top-level benches took 3,640 s of it). It must be measured again on a quiet machine, and cut down if it stays over the limit.
    * - The migration messages model is bounded at two writes and one read, and the pipeline model at three host writes with no reads.
      - Larger models did not finish in five minutes. ``model/README.md`` lists what each leaves out.
    * - In the small build's migration tests but one, buckets 60 to 63 stand as spare entries that hosts never touch.

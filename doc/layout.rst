@@ -542,7 +542,7 @@ on commit 014edea with 11,735 cells and setup +404.3 ps WC. A first run without 
 with 11,937 cells, because the enable flops then carry their own multiplexers.
 
 The rebalancer was laid out under the current constraints on commit 1b0a769, with the start check
-of review row 22, in 124 minutes with 5 threads beside test builds and helper runs, and detailed
+of review row 22, in 124 minutes with 5 threads beside test builds and other runs, and detailed
 routing peaked at 5.7 GB. Its worst setup path is now the thermal bound, from ``temperature[6]`` to
 its first synchronizer flop with 439.2 ps to spare, and its tightest hold is at the fast corner, from
 ``cfg_rebal`` to the want register (+14.9 ps). The 30 ps minimum input delays added 4,711 hold and
